@@ -1,0 +1,60 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and synthesis of Disko-DSP
+# ============================================================================
+
+BUILD_DIR ?= build
+SOURCES   := $(shell cat rtl/dk_dsp.f)
+INCDIRS   := -Irtl/pkg
+BUILDS    := full ap
+ap_PARAM  := -GApBuild=1
+full_PARAM := -GApBuild=0
+
+.PHONY: all lint elab test test-long syn-thp clean
+
+all: lint elab test
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall $(INCDIRS) $($*_PARAM) --top-module dk_dsp \
+	  rtl/lint/waivers.vlt $(SOURCES)
+
+lint-slang-%:
+	slang --quiet $(INCDIRS) $($*_PARAM) --top dk_dsp $(SOURCES)
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)
+	yosys -q -l $(BUILD_DIR)/elab_$*.log -p "read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script syn/elab_check.ys"
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+-include dv/unit/thp/thp.mk
+-include dv/tb/tb.mk
+
+test:
+	python3 dv/tests/run_tests.py --build-dir $(BUILD_DIR) --suite ci
+
+test-long:
+	python3 dv/tests/run_tests.py --build-dir $(BUILD_DIR) --suite long
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+syn-thp:
+	bash syn/run_unit.sh thp
+
+clean:
+	rm -rf $(BUILD_DIR)

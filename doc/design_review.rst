@@ -1,0 +1,160 @@
+=============================
+Disko-DSP Design Review
+=============================
+
+1 Scope
+=======
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through the plan and
+recomputed its budgets. A second review of the plan added the cases of section
+3. Every fault that held is listed below with its severity, the fix in the
+design, and the test or run that covers it. Where that test does not exist
+yet, the row says so.
+
+2 Findings of the first review
+==============================
+
+The table below lists the findings of the first review.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 5 8 29 30 28
+
+   * - Ref
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - serious
+     - Slave mode 100 ppm off: every phase wrap slipped a sample into a small realignment buffer, which overflowed and forced endless retrains.
+     - Loop timing is an interface rule. The AFE rotates its sampling clock continuously and never slips. Phase words, offsets and their sum wrap modulo 1024. The unwrapped phase has a limit that reports timing loss.
+     - ``tim_wrap``, ``tim_loss`` (``make test``)
+   * - R2
+     - serious
+     - A persistent fault diverged, rolled back and diverged again forever. A slow drift was re-baselined at every snapshot.
+     - Reference MSE fixed when DATA settles and only falling, divergence in the verify window or before promotion goes to fast retrain.
+     - Not built yet (supervisor)
+   * - R3
+     - serious
+     - A divergence starting with a snapshot made the diverged set the valid bank.
+     - Snapshots are promoted only after a probation longer than detection plus MSE settling.
+     - Not built yet (checkpoint)
+   * - R4
+     - serious
+     - No divergence baseline before the first snapshot or after a rate change. 10G coefficients kept at 2.5G.
+     - Absolute MSE ceiling. A rate change flushes the delay lines. An unsupported rate is refused. Retrain request and snapshot invalidation belong to the supervisor.
+     - Rate refusal and flush built, ``rate_refused`` test. Retrain request and invalidation not built yet
+   * - R5
+     - serious
+     - Direct-form two-symbol precoder loop is 2.4 to 3.0 ns at the slow corner.
+     - One-step look-ahead form with fold-count candidate selection, look-ahead coefficients prepared in the shadow set.
+     - ``make syn-thp``, ``test-thp``
+   * - R6
+     - serious
+     - The Mueller-Muller detector on folded values has zero mean at every phase under precoding.
+     - DATA mode uses the unfolded FFE output and unfolded decision.
+     - ``tim_converge``, ``tim_wander``
+   * - R7
+     - moderate
+     - Canceller regressor aligned to FFE tap 0 in TRAIN and DATA.
+     - The error delay includes the fixed FFE cursor (tap 6). The history is sized for it.
+     - Not built yet (adaptation). History length sized for it
+   * - R8
+     - moderate
+     - One DAC delay in clocks misses the leading echo at 2.5G.
+     - Per-rate DAC delay and history offset.
+     - ``canc_rates``
+   * - R9
+     - moderate
+     - Saturating the FFE sum before the fold turns an overshoot into a wrong symbol.
+     - The DATA path to the slicer is taken modulo 32 and the precoder sums are modular. The unfolded timing copy is clamped and counted.
+     - ``fold_boundary``, ``test-thp``
+   * - R10
+     - moderate
+     - A bus write to a precoder tap in DATA changed the live tap but not the look-ahead operands.
+     - Bus writes go to the shadow set and take effect at the next    ` DATA entry.
+     - `test-thp`` (shadow write in DATA)
+   * - R11
+     - moderate
+     - The DFE kept adapting after export. A mode change during export had no outcome.
+     - DFE frozen from the first export word. Export aborted on a mode change or reset.
+     - Not built yet (DFE, supervisor)
+   * - R12
+     - moderate
+     - ``adc_valid_i`` stuck low on one pair froze all loops with no failure reported.
+     - Flags and counters built. The failure rule belongs to the supervisor.
+     - Not built yet (supervisor)
+   * - R13
+     - moderate
+     - Early, double and missing fast-retrain acknowledges had no outcome.
+     - Acknowledge counted only while the request is high.            N
+     - ot built yet (supervisor)
+   * - R14
+     - moderate
+     - A duplicate load word stood in for a missing tap.
+     - A valid bit per pair and tap. Duplicates and out-of-range words are errors. An incomplete set at DATA entry is refused.
+     - ``test-thp``, ``load_faults``
+   * - R15
+     - moderate
+     - A full-scale impulse burst saturates the FFE and trips the saturation-rate rule.
+     - Saturation events are counted on every sample. Keeping those   N of flagged samples out of the rule belongs to the supervisor.
+     - ot built yet (supervisor)
+   * - R16
+     - moderate
+     - Layout of the ap build at reduced taps is still about 570,000 cells.
+     - Layout unit by unit, one pair each.
+     - Not run yet (``make pnr`` does not exist)
+
+3 Findings of the second review
+===============================
+
+The table below lists the cases of the second review. Each was checked
+against the design as built.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 5 8 29 30 28
+
+   * - Ref
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - S1
+     - serious
+     - At 26 dB slicer SNR a diverged FFE raises the folded slicer's MSE only to 1/3 (2.4 dB), below a 3 dB divergence ratio, so the link stays up with random decisions.
+     - The absolute MSE ceiling applies at all times, to divergence detection and to snapshot promotion, and its register is limited to 0.28 level squared.
+     - Not built yet (supervisor). Rule in the Interface Specification, section 13. Case in the test plan
+   * - S2
+     - moderate
+     - Echo and NEXT updates after the FFE are scaled by the FFE response relative to its cursor, which can be negative, so the cancellers drift at those frequencies.
+     - The canceller update error is filtered with the time-reversed FFE taps (adjoint LMS). The history is longer by that delay.
+     - Not built yet (adaptation). Rule in section 13. Case in the test plan
+   * - S3
+     - serious
+     - A permitted phase movement of one symbol puts the leading echo of a newer symbol outside the canceller window.
+     - The canceller window leads the receive symbol by 6 symbols: the largest timing-loss limit (4 symbols) plus 2 for interpolation. The DAC delay and history offset keep those replicas ready at every rate.
+     - ``canc_lead``, ``canc_rates``
+   * - S4
+     - moderate
+     - In DATA an adaptive FFE follows a slow phase drift, so the detector loses its restoring force and the phase wanders.
+     - In DATA the FFE taps beside the cursor keep their difference from the end of training. Both models follow the same rule.
+     - Not built yet (adaptation). Rule in section 13. Case in the test plan
+   * - S5
+     - serious
+     - The look-ahead set takes about 100 clocks to compute, but the first DATA symbols are due at once.
+     - The look-ahead set is prepared in the shadow whenever a pair's shadow changes and is ready 64 clocks later. A DATA entry before then is treated as an incomplete set.
+     - ``test-thp`` (entry 63 and 64 clocks after the last change)
+
+4 Budgets
+=========
+
+The reviewers recomputed the budgets below and found them to close. The
+figures measured on the built design are in the README.
+
+* Receive latency of 20 clocks at 10G against the 28-clock limit.
+* 1,906 checkpoint words in the full build against 2,048 per bank.
+* 45 dB of cancellation with two bits below the ADC LSB through the
+  conditioning, the replica and the subtraction.

@@ -1,0 +1,882 @@
+==========================================
+Disko-DSP Interface Specification
+==========================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1 Design
+========
+
+Disko-DSP (top module ``dk_dsp``) is the signal processor between the
+converters and the PCS of a four-pair NBASE-T copper PHY. Each pair maps the
+PCS transmit indices to PAM16 (or PAM2 in training), precodes them with the
+link partner's Tomlinson-Harashima coefficients and drives its DAC. On the
+receive side each pair conditions the ADC samples, subtracts its own echo and
+the near-end crosstalk of the other three pairs, equalizes the cable and
+slices PAM16 decisions for the PCS. A timing loop drives one phase word per
+pair to the phase interpolators.
+
+Everything runs on one clock (``clk_i``, 400 MHz) with one asynchronous
+active-low reset (``rst_ni``). The APB4 port uses the same clock and reset.
+
+Two builds come from one source, selected by the top-level parameter
+``ApBuild``. The table below lists them. ``P`` is the number of symbols per
+pair moved on one strobe.
+
+.. table:: Builds
+
+   =====  =======  ============  ===  =========  =========  ========  ========
+   Build  ApBuild  Rates         P    Echo taps  NEXT taps  FFE taps  THP taps
+   =====  =======  ============  ===  =========  =========  ========  ========
+   full   0        10G 5G 2.5G   2    256        3 x 64     24        48
+   ap     1        5G 2.5G       1    128        3 x 32     24        48
+   =====  =======  ============  ===  =========  =========  ========  ========
+
+The following units are built in this release: ``dk_thp``, ``dk_rxcond``,
+``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_slicer``, ``dk_timing`` and
+``dk_regs``. The DFE, the checkpoint store and the supervisor are not built.
+The outputs that only they drive are held at their reset values (section 12).
+
+2 Clock, reset and symbol strobe
+================================
+
+2.1 Reset
+---------
+
+``rst_ni`` asserts asynchronously and is released through a two-flop
+synchronizer. The block leaves reset in the cycle that begins with the second
+rising edge of ``clk_i`` at which ``rst_ni`` is sampled high. That cycle is
+called the first cycle out of reset. While the block is in reset every output
+is at its reset value, ``tx_ready_o``, ``ld_ready_o`` and ``pready_o`` are
+low, and no port accepts a transfer. An APB access, a load word or an ADC
+vector offered in the cycles before the first cycle out of reset is not
+taken. There is one clock domain, so a reset always resets the whole block.
+
+A reset clears every register: control state, coefficients, loop states,
+delay lines, the precoder state and the shadow set. After reset every
+coefficient is zero.
+
+2.2 Symbol strobe
+-----------------
+
+Symbol-rate state (delay lines, histories, loop states) advances once per
+vector. The converter and PCS ports transfer only in strobe cycles. The strobe
+period depends on the rate and the build, as listed in the table below.
+
+.. table:: Strobe period in clocks
+
+   ======  ==========  ==========  ========
+   Rate    Baud/pair   full build  ap build
+   ======  ==========  ==========  ========
+   10G     800 MBd     1           refused
+   5G      400 MBd     2           1
+   2.5G    200 MBd     4           2
+   ======  ==========  ==========  ========
+
+A strobe counter is zero in the first cycle out of reset and counts modulo the
+period. A cycle is a strobe cycle when the counter is zero. Pipeline registers
+move every clock with a valid bit, so every latency in clocks in this
+document is the same at every rate.
+
+After reset the current rate is 10G in the full build and 5G in the ap build.
+``rate_i`` is sampled in every strobe cycle. When a strobe cycle samples a
+supported rate that differs from the current rate, the vectors transferred in
+that cycle are the last ones of the old rate. The next cycle is the flush
+cycle. It is not a strobe cycle, and at its end every pipeline valid bit
+clears, so vectors still in flight produce no further output, loop update or
+event. The transmit histories, the precoder state, the FFE delay line, the
+timing detector's previous samples and the impulse hang-over counter clear at
+the same time. Coefficients and loop states are kept. The new rate applies
+from the cycle after the flush cycle, which is a strobe cycle.
+
+An unsupported rate (code 3, or 10G in the ap build) is refused: the current
+rate is kept and the ``rate_refused`` event (section 9.6) fires in the first
+strobe cycle that samples the new unsupported value. The event fires again
+only after ``rate_i`` has been sampled at a different value in between.
+
+``mode_i`` is sampled in every strobe cycle. The vectors transferred in that
+cycle, on the transmit and the receive side, are processed in the sampled
+mode, and the mode travels with them down the pipeline. The block's current
+mode is the value sampled at the last strobe (OFF after reset).
+
+2.3 Symbol numbering
+--------------------
+
+Vectors are numbered in the order of their strobes. Vector ``w`` holds symbols
+``n = P*w + l`` for lane ``l = 0 .. P-1``. Lane 0 is the earlier symbol. All
+vectors of the ports are packed with lane 0 in the low bits, and pair 0 in the
+low bits above that (``[pair][lane][bit]``).
+
+3 Ports
+=======
+
+The table below lists every port. Widths use ``P`` from the build table.
+Data ports are packed arrays ``[3:0][P-1:0][W-1:0]``. Reset value applies
+while the block is in reset. Timing refers to section 7.
+
+.. table:: Ports of ``dk_dsp``
+
+   ===================  ===  ===============  =====  ==============================================
+   Port                 Dir  Width            Reset  Function
+   ===================  ===  ===============  =====  ==============================================
+   clk_i                in   1                        400 MHz clock
+   rst_ni               in   1                        Asynchronous reset, active low
+   adc_valid_i          in   4                        Per pair: ADC vector present
+   adc_data_i           in   4 x P x 10               Two's complement ADC samples
+   tx_valid_i           in   1                        PCS transmit vector present
+   tx_ready_o           out  1                0      High in every strobe cycle out of reset
+   tx_idx_i             in   4 x P x 4                Transmit indices
+   ld_valid_i           in   1                        Load stream word present
+   ld_ready_o           out  1                0      Load stream accepted (section 4.5)
+   ld_pair_i            in   2                        Load word pair
+   ld_tap_i             in   6                        Load word tap, 1 to 48
+   ld_coef_i            in   16                       Load word coefficient, Q3.13
+   ld_last_i            in   1                        Last word of a set
+   rate_i               in   2                        0 10G, 1 5G, 2 2.5G, 3 none
+   mode_i               in   2                        0 OFF, 1 QUIET, 2 TRAIN, 3 DATA
+   master_i             in   1                        Timing master when high
+   fr_ack_i             in   1                        Fast-retrain acknowledge
+   psel_i               in   1                        APB4 select
+   penable_i            in   1                        APB4 enable
+   pwrite_i             in   1                        APB4 write
+   paddr_i              in   12                       APB4 byte address
+   pwdata_i             in   32                       APB4 write data
+   pstrb_i              in   4                        APB4 byte strobes
+   pprot_i              in   3                        APB4 protection, ignored
+   prdata_o             out  32               0      APB4 read data
+   pready_o             out  1                0      APB4 ready
+   pslverr_o            out  1                0      APB4 error
+   dac_valid_o          out  1                0      DAC vector present
+   dac_data_o           out  4 x P x 10       0      DAC codes
+   rx_valid_o           out  1                0      Receive vector present
+   rx_soft_o            out  4 x P x 12       0      Soft values (section 5.6)
+   rx_dec_o             out  4 x P x 4        0      Decisions (section 5.6)
+   phase_o              out  4 x 10           0      Phase words to the interpolators
+   ex_valid_o           out  1                0      Export stream word present
+   ex_ready_i           in   1                        Export stream accepted
+   ex_pair_o            out  2                0      Export word pair
+   ex_tap_o             out  6                0      Export word tap
+   ex_coef_o            out  16               0      Export word coefficient
+   ex_last_o            out  1                0      Export last word
+   fr_req_o             out  1                0      Fast-retrain request
+   full_retrain_o       out  1                0      Full-retrain request
+   irq_o                out  1                0      Interrupt, active high
+   ===================  ===  ===============  =====  ==============================================
+
+No output depends combinationally on an input. ``tx_ready_o``,
+``ld_ready_o`` and ``pready_o`` are formed from registers and the synchronized
+reset, and every other output comes straight from a register.
+
+3.1 Converter ports
+-------------------
+
+The DAC vector of transmit vector ``w`` is on ``dac_data_o`` with
+``dac_valid_o`` high in the strobe cycle ``c_tx(w) + Ldac``, where ``c_tx(w)``
+is the strobe cycle in which the PCS transferred vector ``w`` and ``Ldac`` is
+the DAC delay of section 7. ``dac_valid_o`` is therefore high only in strobe
+cycles. The DAC vector is sent in every mode (all zero in OFF).
+
+The AFE presents an ADC vector with ``adc_valid_i`` high in strobe cycles. The
+AFE round trip is ``Tafe = 8`` clocks: the ADC vector numbered ``w`` is the one
+presented in the strobe cycle ``Tafe`` clocks after DAC vector ``w`` left the
+DAC port. The AFE samples ADC symbol ``n`` at the time of DAC symbol ``n``
+plus the phase of the pair's phase word, in units of 1/1024 of a symbol. A
+phase word takes effect on the ADC vector presented ``Tpi = 4`` clocks after
+the cycle in which it is on ``phase_o``. A step of the phase word from 1023 to
+0 is one step of 1/1024 symbol like any other. The AFE keeps delivering one
+sample per symbol slot and never slips.
+
+A strobe cycle with ``adc_valid_i`` low on a pair is a missing vector: the
+pair's vector is taken as all zero samples, flagged as impulse, and the
+``adc_missing`` event fires. ``adc_valid_i`` high in a cycle that is not a
+strobe cycle is ignored, and the ``adc_offstrobe`` event fires. Both events
+are counted in every mode except OFF.
+
+3.2 PCS ports
+-------------
+
+``tx_ready_o`` is high in every strobe cycle out of reset and low otherwise.
+A strobe cycle with ``tx_valid_i`` high transfers the vector on ``tx_idx_i``.
+A strobe cycle with ``tx_valid_i`` low is an underrun: every symbol of the
+vector is sent as a zero level (section 4.1), and the ``underrun`` event fires
+in QUIET, TRAIN and DATA.
+
+The receive output of ADC vector ``w`` is on ``rx_soft_o`` and ``rx_dec_o``
+with ``rx_valid_o`` high in cycle ``c_adc(w) + 20``, where ``c_adc(w)`` is the
+strobe cycle in which the ADC vector was presented. There is no backpressure.
+
+4 Transmit path
+===============
+
+4.1 Index mapping and modes
+---------------------------
+
+In DATA mode index ``i`` (0 to 15) maps to the PAM16 level ``a = 2i - 15``.
+In QUIET and TRAIN only bit 0 of each index is used: 1 maps to the PAM2 level
++9 and 0 to -9. An underrun symbol has level 0 in every mode.
+
+The DAC code is the transmitted value in units of 1/32 of a level, as a 10-bit
+two's complement number, so the code spans exactly the fold range [-16, 16).
+In OFF mode the code is 0. In QUIET and TRAIN the precoder is bypassed and the
+code is ``32 * a`` (``+288`` or ``-288``, 0 on an underrun). In DATA mode the
+code is the precoder output ``X[n]`` of section 4.2.
+
+4.2 Precoder
+------------
+
+Each pair precodes with the feedback polynomial
+``B(z) = 1 + b1 z^-1 + ... + b48 z^-48`` of the live coefficient set. The
+coefficients are 16-bit two's complement numbers ``Bk`` with 13 fraction bits
+(``bk = Bk / 8192``, Q3.13). ``b1`` must satisfy ``|b1| < 2``.
+
+The precoder uses a one-step look-ahead form. ``B(z)`` is multiplied by
+``N(z) = 1 - b1 z^-1 + n2 z^-2``, which cancels the ``z^-1`` term of the
+product, and ``N(z)`` is applied to the extended symbol. ``n2`` is
+``b1^2 / 4``, which places a double root of ``N(z)`` at ``b1 / 2``, inside the
+unit circle for every permitted ``b1``. All arithmetic below is on integers.
+
+Look-ahead coefficients, computed when the set is prepared (section 4.4)::
+
+   N2 = (B1 * B1 + 2^14) >> 15                        (0 .. 8191, n2 = N2 / 8192)
+   Ck = (Bk * 2^13 - B1 * B(k-1) + N2 * B(k-2) + 2^12) >>> 13     for k = 2 .. 50
+        with B0 = 8192 and Bk = 0 for k > 48
+
+``Ck`` is exact in 19-bit two's complement. ``c1`` is zero by construction
+and is not used.
+
+Recursion for symbol ``n`` with level ``a[n]``. ``X`` is the DAC code (units
+of 1/32), ``E`` the extended symbol (an integer), ``U`` the pre-fold sum in
+units of ``2^-18``, computed modulo ``2^27``::
+
+   U[n]  = a[n] * 2^18 - (B1 * E[n-1]) * 2^5 + (N2 * E[n-2]) * 2^5
+           - sum(k = 2 .. 50) Ck * X[n-k]                       (mod 2^27)
+   R[n]  = (U[n] + 2^12) >>> 13                                  (14 bits, mod 2^14)
+   X[n]  = R[n][9:0]                                             (two's complement)
+   W[n]  = R[n][13:10] + R[n][9]                                 (4 bits, mod 16, two's complement)
+   E[n]  = a[n] - 32 * W[n]
+
+``R`` is the pre-fold value rounded half up to the DAC grid. ``X`` is ``R``
+folded into [-16, 16), and ``W`` is the fold count with ``R = X + 1024 W``
+modulo ``2^14``. ``E`` is an exact 10-bit two's complement integer. Nothing in
+the precoder saturates: every sum is taken modulo the stated power of two.
+
+The recursion is exact THP, ``X(z) B(z) = E(z)`` up to the rounding error,
+whenever the fold count stays in [-8, 7]. That holds whenever
+``sum |bk| <= 12``. Rounding adds an error ``r[n]`` with ``|r| <= 1/64``
+filtered by ``1 / N(z)``. The partner therefore sees
+``x * b = e + r * h``, where ``h`` is the impulse response of ``1 / N(z)``,
+bounded by ``(1/64) * sum |h|``.
+
+The precoder state (``X`` and ``E`` history) is zero after reset, at every
+DATA entry and at a flush. Outside DATA it stays zero.
+
+4.3 Two symbols per strobe
+--------------------------
+
+In the full build lane 0 holds the even symbol ``n`` and lane 1 the symbol
+``n+1`` of the same strobe. ``U[n+1]`` depends on ``E[n]`` only through
+``-B1 * 32 * (-W[n])``, so the hardware forms the 16 candidates of ``U[n+1]``
+for every fold count ``W[n]`` in parallel and selects one with ``W[n]``. The
+result is identical to the recursion of section 4.2 taken symbol by symbol.
+
+4.4 Shadow set, preparation and commit
+--------------------------------------
+
+The partner's coefficients are loaded into a shadow set of 4 pairs x 48 taps,
+each with a valid bit. A pair's shadow is complete when all 48 valid bits of
+that pair are set. Every change of a pair's shadow (a load word written or a
+coefficient-bus write to a tap of that pair) restarts that pair's preparation,
+which computes ``N2`` and ``Ck`` from the shadow. A pair's set is ready when
+its shadow is complete and at least 64 clocks have passed since its last
+change: a change in cycle ``t`` makes it ready from cycle ``t + 64`` on, if no
+later change occurred.
+
+The DATA entry is the strobe cycle that samples ``mode_i = DATA`` while the
+current mode is not DATA. In that cycle each pair whose set is ready makes it
+live (``Bk``, ``N2``, ``Ck``), and its precoder state clears. Each pair whose
+set is not ready gets an all-zero live set (``B = 1``), so its codes are
+``32 * a`` folded, and the ``thp_incomplete`` event fires once for the entry.
+The same event raises ``full_retrain_o``, which stays high until a strobe cycle
+samples ``mode_i`` OFF or QUIET. The live set does not change while the mode
+stays DATA.
+
+4.5 Load stream
+---------------
+
+The load stream is valid/ready. A word transfers in a cycle with
+``ld_valid_i`` and ``ld_ready_o`` both high. ``ld_ready_o`` is high out of
+reset while the current mode is not DATA, and low in reset and in DATA.
+The first word after reset and the first word after a word with
+``ld_last_i`` high begin a new set. That word first clears every valid bit of
+all four pairs, then is processed like any other word.
+
+A word is processed as follows, in this order:
+
+1. A tap outside 1 to 48, or tap 1 with a coefficient outside (-2, 2) (that is
+   ``|B1| >= 16384``), is out of range. The word is dropped and the
+   ``load_error`` event fires.
+2. A word for a pair and tap whose valid bit is already set is a duplicate.
+   The word is dropped, the earlier value is kept, and ``load_error`` fires.
+3. Otherwise the coefficient is written, the valid bit is set, and the pair's
+   preparation restarts.
+
+``ld_last_i`` on a dropped word still ends the set. A set that is incomplete
+when its last word arrives is not an error by itself. It becomes one at the
+DATA entry (section 4.4).
+
+4.6 Transmit history
+--------------------
+
+Each pair's DAC codes are written, ``P`` at a time, into that pair's transmit
+history, which feeds the pair's echo canceller and the NEXT cancellers of the
+other three pairs. The history is written ``ThpLatency = 4`` clocks after the
+transmit strobe and is cleared by reset and flush. The alignment of the
+cancellers is defined at the ports in section 5.3.
+
+5 Receive path
+==============
+
+5.1 Capture and flags
+---------------------
+
+The ADC samples ``A`` are 10-bit two's complement (full scale -512 to 511).
+Each vector carries two flags, which stay with it to the PCS port:
+
+* clip: any sample of the vector is -512 or 511.
+* impulse: an impulse event in this vector or in one of the ``IMP_HOLD``
+  vectors before it. An impulse event is a missing vector or any sample with
+  ``|A| >= IMP_THRESH``, where ``IMP_THRESH = 0`` disables the threshold.
+
+With a hang-over counter ``H`` (cleared by reset and flush) the impulse flag
+of a vector is ``event or H != 0``, after which ``H`` becomes ``IMP_HOLD`` on
+an event and ``H - 1`` otherwise (never below 0). A vector is flagged when
+either flag is set.
+
+5.2 Conditioning
+----------------
+
+Conditioned samples are 16-bit two's complement with 2 fraction bits (units of
+1/4 ADC LSB). Each loop updates only when its enable bit is set, the vector is
+unflagged, and the loop is not held. With the enable bit clear the loop state
+is frozen and its correction is still applied. Every saturation in this
+section raises the ``sat_cond`` event of the pair.
+
+AGC. The gain state ``GA`` is 24-bit unsigned (reset ``0x100000``). The gain
+is ``G = GA[23:8]`` with 12 fraction bits (1.0 after reset)::
+
+   Y[l] = sat16((A[l] * G + 2^9) >>> 10)
+   D    = sum over lanes (AGC_TARGET - |Y[l]|)
+   GA  <= clampU24(GA + (D >>> AGC_SHIFT))
+
+DC removal. The state ``DA`` is 24-bit two's complement (reset 0)::
+
+   dc   = DA >>> DC_SHIFT
+   Z[l] = sat16(Y[l] - dc)
+   DA  <= sat24(DA + sum over lanes Z[l])
+
+Baseline-wander removal. The state ``BA`` is 24-bit two's complement (reset
+0). It is driven by the slicer error ``err`` of section 5.6 and updates only in
+TRAIN and DATA::
+
+   blw  = BA >>> 8
+   S[l] = sat16(Z[l] - blw)
+   BA  <= sat24(BA + ((sum over lanes err[l]) * 64 >>> BLW_SHIFT))
+
+``S`` is the conditioned sample. ``>>>`` is an arithmetic shift (floor),
+``sat16`` and ``sat24`` saturate to the signed width, and ``clampU24`` to
+[0, 2^24 - 1]. Each loop's update becomes visible to a later vector after the
+loop delay of section 7.2.
+
+5.3 Echo and NEXT cancellers
+----------------------------
+
+Let ``x_q[m]`` be the DAC code of symbol ``m`` of pair ``q``, with
+``x_q[m] = 0`` for symbols sent before the last reset or flush. For receive
+symbol ``n`` of pair ``p`` the replicas are::
+
+   echo[n]    = sat18((sum(k = 0 .. Te-1) Fe[k] * x_p[n + 6 - k] + 2^11) >>> 12)
+   next_j[n]  = sat18((sum(k = 0 .. Tn-1) Fn_j[k] * x_q(j)[n + 6 - k] + 2^11) >>> 12)
+
+``Te`` and ``Tn`` are the echo and NEXT tap counts of the build. ``Fe`` and
+``Fn`` are the top 16 bits (the filter bits) of the 24-bit stored
+coefficients, in units of ``2^-14`` ADC LSB per DAC code step. The canceller
+window leads the receive symbol by 6 transmit symbols, so the leading echo of a
+symbol newer than ``n`` stays inside the window for any phase movement up to
+the largest timing-loss limit (4 symbols, section 6) plus two symbols of
+interpolation. NEXT canceller ``j`` (0 to 2) of pair ``p`` is fed by the
+``j``-th other pair in increasing pair order: ``q(j)`` is the ``j``-th element
+of ``{0, 1, 2, 3}`` without ``p``.
+
+The canceller output is::
+
+   C[n] = sat16(S[n] - echo[n] - next_0[n] - next_1[n] - next_2[n])
+
+The difference is formed exactly before one saturation. A saturated replica
+raises ``sat_echo`` or ``sat_next``, and a saturated ``C`` raises ``sat_echo``.
+
+The sums are exact: no partial sum is saturated or wraps. The filter
+coefficients are read in cycle ``c_adc(w) + 1`` for the receive vector ``w``.
+A coefficient written on the bus at the end of cycle ``t`` applies to every
+vector with ``c_adc(w) + 1 > t``.
+
+The transmit history and the DAC delay of section 7 are chosen so that the
+replica of ``x[n + 6]`` is ready when receive symbol ``n`` reaches the
+subtraction at every rate. Internally the history word that multiplies tap
+``k`` of lane ``l`` is ``k + off + (P - 1 - l)`` positions behind the newest
+code, with the per-rate ``off`` of section 7.
+
+5.4 Feed-forward equalizer
+--------------------------
+
+The FFE has 24 taps with the cursor at tap 6. Its coefficients are stored in
+28 bits, of which the top 20 (``Ff[k]``, units of ``2^-18`` level per LSB of
+``C``) are the filter bits. With ``C`` from section 5.3::
+
+   V[n]  = sum(k = 0 .. 23) Ff[k] * C[n - k]             (exact, units 2^-18 level)
+   Yr[n] = (V[n] + 2^10) >>> 11                           (units 2^-7 level)
+
+``C[m]`` is zero for symbols before the last reset or flush. The filter
+coefficients are read in cycle ``c_adc(w) + 9``. In DATA mode the value passed
+to the slicer is ``Yr[11:0]``, which is ``Yr`` modulo 32 levels and is never
+clamped. In the other modes it is ``sat12(Yr)``. The unfolded copy
+``Yu = sat18(Yr)`` goes to the timing detector. A clamp of ``Yu``, and in
+QUIET and TRAIN a clamp of ``sat12(Yr)``, raises ``sat_ffe``.
+
+5.5 Modulo slicer and training slicer
+-------------------------------------
+
+In DATA mode the slicer input ``q`` is the 12-bit folded value (two's
+complement, units of 1/128, range [-16, 16)). The decision is the nearest odd
+level, ties going up::
+
+   d     = 2 * floor(q / 256) + 1                   (level, -15 .. 15)
+   idx   = q[11:8] ^ 4'b1000                        (index, 0 .. 15)
+   err   = q - 128 * d                              (units 1/128)
+   du    = 2 * floor(Yu / 256) + 1                  (unfolded decision, 11 bits)
+
+In OFF, QUIET and TRAIN the slicer is the PAM2 slicer on ``q = sat12(Yr)``::
+
+   d     = +9 if q >= 0, else -9
+   idx   = 1 if q >= 0, else 0
+   err   = q - 128 * d
+   du    = d
+
+``err`` is 13-bit two's complement.
+
+5.6 PCS outputs
+---------------
+
+``rx_soft_o`` is ``q`` and ``rx_dec_o`` is ``idx``, per pair and lane.
+
+5.7 MSE and SNR margin
+----------------------
+
+Each pair keeps ``M``, 32-bit unsigned, reset 0. For every unflagged vector in
+TRAIN or DATA mode, lane 0 then lane 1::
+
+   e  = clamp(err, -2048, 2047)
+   M <= M + (((e * e) << 8) - M) >>> 11
+
+The MSE register reads ``M >> 8`` (24 bits, units of ``2^-14`` level squared).
+The SNR margin reads ``sat24s(MSE_TARGET - (M >> 8))``, positive while the MSE
+is below the target. The update of vector ``w`` is visible from cycle
+``c_adc(w) + 21``.
+
+6 Timing recovery
+=================
+
+6.1 Detector
+------------
+
+Each pair computes a Mueller-Muller error per symbol::
+
+   z[n] = y[n] * d[n-1] - y[n-1] * d[n]
+
+In TRAIN ``y`` is the PAM2 soft value ``q`` and ``d`` the PAM2 level. In DATA
+``y`` is the unfolded value ``Yu`` and ``d`` the unfolded decision ``du``,
+because the folded values carry no timing information under precoding. In
+OFF and QUIET the error is 0. For lane 0, ``n - 1`` is the last symbol of the
+previous vector of the pair, whatever its mode. The pair error of vector ``w``
+is ``zp = sum over lanes z`` when neither vector ``w`` nor ``w - 1`` is
+flagged. Otherwise the pair is frozen for this vector.
+
+6.2 Loop
+--------
+
+The loop state is the common phase ``PH``, the integrator ``IN`` and the pair
+offsets ``OF[p]``, all 32-bit two's complement in units of ``2^-12`` phase code
+(bits 21:12 are the code, bits 31:22 whole symbols). All are reset to 0. With
+``u`` the number of unfrozen pairs and ``K = {0, 256, 128, 85, 64}``::
+
+   avg   = (sum over unfrozen pairs zp) * K[u] >>> 8
+   IN   <= sat32(IN + (avg >>> KI_SHIFT))           slave mode only
+   PH   <= sat32(PH + (avg >>> KP_SHIFT) + IN')
+   OF[p]<= sat32(OF[p] + (zp >>> KO_SHIFT))         unfrozen pairs only
+
+``IN'`` is the integrator after this update (unchanged in master mode,
+``master_i`` high). The loop updates once per vector when ``TIM_EN`` is set and
+the vector's mode is TRAIN or DATA. A saturation raises the ``tim_sat`` event.
+
+6.3 Phase words and timing loss
+-------------------------------
+
+The phase word of pair ``p`` is bits 21:12 of ``PH + OF[p]`` taken modulo
+``2^32``, so the common phase, the offsets and their sum wrap modulo 1024 with
+no jump. ``phase_o`` shows the update of vector ``w`` from cycle
+``c_adc(w) + 24``.
+
+The unwrapped phase of pair ``p`` is ``(PH + OF[p]) >>> 12`` computed in 33
+bits, in codes. Timing is lost on pair ``p`` when it lies outside
+``[-1024 * L, 1024 * L]`` with ``L = min(TIM_LIMIT, 4)`` symbols. The
+``timing_loss`` event of the pair fires in the update that enters that
+condition.
+
+7 Latency and per-rate constants
+================================
+
+7.1 Latencies
+-------------
+
+The table below lists the fixed latencies in clocks, from the strobe cycle of
+the vector at the named port.
+
+.. table:: Latencies
+
+   ==========================================  =======
+   Path                                        Clocks
+   ==========================================  =======
+   Transmit strobe to history write            4
+   Transmit strobe to DAC port (``Ldac``)      Table 7.3
+   ADC strobe to conditioned sample            6
+   ADC strobe to canceller output              8
+   ADC strobe to FFE output                    16
+   ADC strobe to PCS port (``rx_valid_o``)     20
+   ADC strobe to phase word update             24
+   AFE round trip, DAC port to ADC port        8
+   Phase word to sampling (interface)          4
+   Coefficient bus request to read data        2
+   ==========================================  =======
+
+7.2 Loop delays
+---------------
+
+A loop update made by vector ``w`` is first used by vector ``w + D``. The
+table below gives ``D`` in vectors. It follows from the stages of the loops:
+the AGC gain is read in cycle ``c_adc + 1`` and written at the end of
+``c_adc + 3``; the DC state is read in ``c_adc + 4`` and written at the end
+of the same cycle; the BLW state is read in ``c_adc + 5`` and written at the
+end of ``c_adc + 20``.
+
+.. table:: Loop delays in vectors
+
+   =====  ============  ==========  ============  ==========  ============
+   Loop   10G full      5G full     2.5G full     5G ap       2.5G ap
+   =====  ============  ==========  ============  ==========  ============
+   AGC    3             2           1             3           2
+   DC     1             1           1             1           1
+   BLW    16            8           4             16          8
+   =====  ============  ==========  ============  ==========  ============
+
+7.3 Per-rate constants
+----------------------
+
+The table below gives the DAC delay and the history offset. With the AFE round
+trip of 8 clocks and the latencies above, each rate's history holds the code
+of symbol ``n + 6`` when receive symbol ``n`` reaches the subtraction.
+
+.. table:: Per-rate constants
+
+   ======  ===============  ===================
+   Rate    ``Ldac`` clocks  ``off`` (positions)
+   ======  ===============  ===================
+   10G     4                10
+   5G      4                2
+   2.5G    8                0
+   ======  ===============  ===================
+
+8 Coefficient bus
+=================
+
+8.1 Protocol
+------------
+
+The coefficient bus is internal. It carries one request per clock (valid,
+write, 13-bit word address, 32-bit data) from ``dk_regs`` to every coefficient
+holder. Each holder decodes its own range. A write is applied at the end of
+the cycle after the request. A read samples the word in the cycle after the
+request and returns it two cycles after the request, in order. Values are
+sign-extended to 32 bits on reads (zero-extended for ``GA``), and the low
+bits of the written word are taken.
+
+A bus write and a loop update that meet on the same word in the same cycle
+resolve with the bus write winning: the update is lost. A read in that cycle
+returns the value before the update.
+
+8.2 Address map
+---------------
+
+The table below gives the word address map. ``p`` is the pair (0 to 3). Every
+address not listed is unmapped, and so are the echo taps 128 to 255 and the
+NEXT taps 32 to 63 in the ap build.
+
+.. table:: Coefficient bus map
+
+   ================================  ======  ==========================================
+   Word address                      Bits    Content
+   ================================  ======  ==========================================
+   p*0x400 + 0x000 + k  (k < 256)    24 s    Echo tap k
+   p*0x400 + 0x100 + 0x40*j + k      24 s    NEXT canceller j (0 to 2), tap k (k < 64)
+   p*0x400 + 0x1C0 + k  (k < 24)     28 s    FFE tap k
+   p*0x400 + 0x200 + k  (1..48)      16 s    Precoder shadow tap k
+   p*0x400 + 0x240                   24 u    AGC gain state GA
+   p*0x400 + 0x241                   24 s    DC state DA
+   p*0x400 + 0x242                   24 s    BLW state BA
+   p*0x400 + 0x250                   32 s    Timing offset OF[p]
+   0x1000                            32 s    Timing common phase PH
+   0x1001                            32 s    Timing integrator IN
+   ================================  ======  ==========================================
+
+A bus write to a precoder tap writes the shadow set, sets that tap's valid bit
+and restarts the pair's preparation. It does not begin a new set and is never
+checked for range or duplicates. A read of a precoder tap returns the shadow
+value. The live set changes only at a DATA entry.
+
+9 Registers
+===========
+
+9.1 APB4 protocol
+-----------------
+
+``dk_regs`` is an APB4 slave with 32-bit data and a 12-bit byte address.
+Registers are word aligned and the two low address bits are ignored. A
+transfer completes in the access cycle with ``pready_o`` high.
+``pready_o`` is high in every access cycle except:
+
+* while the block is in reset (it is low),
+* an access to ``COEF_CMD`` with a read command, which waits until the bus read
+  data is in ``COEF_RDATA``,
+* an access to ``COEF_ADDR``, ``COEF_WDATA`` or ``COEF_CMD`` while a committed
+  coefficient write has not yet been issued on the bus.
+
+The access is decoded in its setup cycle (``psel_i`` high, ``penable_i``
+low), and ``prdata_o``, ``pslverr_o`` and ``pready_o`` come from registers.
+``prdata_o`` carries the register value as it stood in the cycle before the
+completing cycle, and 0 for writes and errors. Outside a completing cycle it
+is 0. ``pslverr_o`` is high in the completing cycle of
+an erroneous access, which has no other effect:
+
+* an unmapped address, read or write,
+* a write to a read-only register,
+* a ``COEF_WDATA`` write while ``COEF_ADDR`` holds an unmapped word address,
+* a ``COEF_CMD`` read command while ``COEF_ADDR`` holds an unmapped word
+  address.
+
+``pstrb_i`` selects the bytes written. Bytes with a clear strobe keep their
+value. A write to ``COMMIT``, ``COEF_CMD`` or a counter acts only if
+``pstrb_i[0]`` is set. A write with ``pstrb_i = 0`` to a read-only register is
+still an error. ``pprot_i`` is ignored.
+
+9.2 Register map
+----------------
+
+The table below lists the registers. Access: RW read-write, RO read-only, WO
+write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
+
+.. table:: Register map
+
+   ======  =================  ======  ===========  ================================================
+   Offset  Name               Access  Reset        Fields
+   ======  =================  ======  ===========  ================================================
+   0x000   ID                 RO      0x444B0100   Block identifier
+   0x004   BUILD              RO      build        [0] ap build, [15:8] NEXT taps, [31:16] echo taps
+   0x008   STATUS             RO      0x00000000   [1:0] rate, [3:2] mode, [7:4] precoder set ready per pair, [8] full-retrain request
+   0x00C   CTRL               RW      0x00000000   [0] AGC_EN, [1] DC_EN, [2] BLW_EN, [3] TIM_EN
+   0x010   COMMIT             WO      -            [0] 1: commit at the next strobe
+   0x014   LOOP_STEP          RW SH   0x000A1008   [3:0] AGC_SHIFT, [12:8] DC_SHIFT, [19:16] BLW_SHIFT
+   0x018   TIM_STEP           RW SH   0x000E140C   [4:0] KP_SHIFT, [12:8] KI_SHIFT, [20:16] KO_SHIFT
+   0x01C   LOOP_STEP_LIVE     RO      0x000A1008   Live value of LOOP_STEP
+   0x020   TIM_STEP_LIVE      RO      0x000E140C   Live value of TIM_STEP
+   0x024   AGC_TARGET         RW      0x00000640   [15:0] AGC target per lane, 1/4 LSB    
+   0x028   IMP_CFG            RW      0x00400000   [9:0] IMP_THRESH, [31:16] IMP_HOLD
+   0x02C   TIM_LIMIT          RW      0x00000002   [2:0] timing-loss limit in symbols (max 4)
+   0x030   MSE_TARGET         RW      0x00000D9A   [23:0] MSE target, units 2^-14
+   0x040   COEF_ADDR          RW SH   0x00000000   [12:0] word address, [31] auto-increment
+   0x044   COEF_WDATA         RW SH   0x00000000   Write data; a write arms a coefficient write
+   0x048   COEF_RDATA         RO      0x00000000   Read data of the last read command
+   0x04C   COEF_CMD           WO      -            [0] 1: read COEF_ADDR now
+   0x050   IRQ_STATUS         W1C     0x00000000   Interrupt status, bits of section 9.6
+   0x054   IRQ_ENABLE         RW      0x00000000   Interrupt enable, same bits
+   0x060   UNDERRUN_CNT       RW0     0x00000000   [15:0] PCS underruns
+   0x064   LOAD_ERR_CNT       RW0     0x00000000   [15:0] load stream errors
+   0x068   TIM_SAT_CNT        RW0     0x00000000   [15:0] timing loop saturations
+   0x100   pair registers     -       -            Pair p at 0x100 + 0x40 * p, below
+   ======  =================  ======  ===========  ================================================
+
+The table below lists the registers of pair ``p`` at offset ``0x100 + 0x40*p``.
+
+.. table:: Pair registers
+
+   ======  ==============  ======  =======  ==========================================
+   Offset  Name            Access  Reset    Fields
+   ======  ==============  ======  =======  ==========================================
+   0x00    SAT_COND        RW0     0        [15:0] conditioning saturations
+   0x04    SAT_ECHO        RW0     0        [15:0] echo and subtraction saturations
+   0x08    SAT_NEXT        RW0     0        [15:0] NEXT saturations
+   0x0C    SAT_FFE         RW0     0        [15:0] FFE clamps
+   0x10    CLIP_CNT        RW0     0        [15:0] clipped vectors
+   0x14    IMP_CNT         RW0     0        [15:0] impulse events
+   0x18    ADC_MISS_CNT    RW0     0        [15:0] missing ADC vectors
+   0x1C    ADC_OFF_CNT     RW0     0        [15:0] off-strobe ADC valids
+   0x20    TLOSS_CNT       RW0     0        [15:0] timing-loss events
+   0x24    MSE             RO      0        [23:0] MSE, units 2^-14 level squared
+   0x28    SNR_MARGIN      RO      0x0D9A   [23:0] MSE_TARGET - MSE, saturated, signed
+   0x2C    PHASE           RO      0        [9:0] phase word of the pair
+   ======  ==============  ======  =======  ==========================================
+
+RW0 counters count events, saturate at 0xFFFF, and clear on any write with
+``pstrb_i[0]`` set. One event increments a counter by one, and several sources
+of one counter in one cycle still increment it by one.
+
+9.3 Shadow registers and commit
+-------------------------------
+
+Writes to ``LOOP_STEP``, ``TIM_STEP``, ``COEF_ADDR`` and ``COEF_WDATA`` land in
+shadow registers, and reads return the shadow. A write to ``COEF_WDATA`` also
+arms a coefficient write of ``COEF_WDATA`` to ``COEF_ADDR``. A write of 1 to
+``COMMIT`` in cycle ``a`` makes the first strobe cycle ``s > a`` the commit
+strobe. At the end of ``s`` the live step sizes take the shadow values, and in
+cycle ``s`` the armed coefficient write, if any, is issued on the bus (it lands
+at the end of ``s + 1``) and disarmed. Several commits before the strobe act as
+one. With auto-increment set, ``COEF_ADDR`` increments by one after each
+issued write and each read command.
+
+A ``COEF_CMD`` read command issues a bus read of ``COEF_ADDR`` in its first
+access cycle. The access completes when the data is in ``COEF_RDATA``, so the
+read data of the next ``COEF_RDATA`` read is the word as it stood in the cycle
+after the command's first access cycle.
+
+9.4 Live registers
+------------------
+
+``CTRL``, ``AGC_TARGET``, ``IMP_CFG``, ``TIM_LIMIT`` and ``MSE_TARGET`` are live:
+a write in cycle ``t`` applies from cycle ``t + 1``.
+
+9.5 Statistics timing
+---------------------
+
+Every event is reported to ``dk_regs`` in a fixed cycle and counted at the end
+of it, so a read in a later cycle includes it:
+
+* receive events of ADC vector ``w`` (``adc_missing``, ``clip``, ``impulse``,
+  ``sat_cond``, ``sat_echo``, ``sat_next``, ``sat_ffe``): cycle
+  ``c_adc(w) + 20``,
+* ``adc_offstrobe`` in cycle ``c``: cycle ``c + 20``,
+* ``timing_loss`` and ``tim_sat`` of the update of vector ``w``: cycle
+  ``c_adc(w) + 24``,
+* ``underrun`` in strobe cycle ``c``, ``load_error`` of a word accepted in cycle
+  ``c``, ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
+  ``c + 1``.
+
+``MSE``, ``SNR_MARGIN`` and ``PHASE`` read the live values.
+
+9.6 Interrupts
+--------------
+
+Each interrupt status bit is set at the end of the cycle in which one of its
+events is reported. A write of one clears a bit at the end of the access
+cycle, and an event in the same cycle wins. ``irq_o`` is the registered OR of
+``IRQ_STATUS & IRQ_ENABLE``, so it follows a status or enable change by one
+cycle. The table below lists the bits.
+
+.. table:: Interrupt status bits
+
+   ===  ================  ==============================================
+   Bit  Name              Events
+   ===  ================  ==============================================
+   0    ADC_MISSING       adc_missing on any pair
+   1    ADC_OFFSTROBE     adc_offstrobe on any pair
+   2    UNDERRUN          underrun
+   3    LOAD_ERROR        load_error
+   4    THP_INCOMPLETE    thp_incomplete
+   5    RATE_REFUSED      rate_refused
+   6    TIMING_LOSS       timing_loss on any pair
+   7    SATURATION        any sat_* event on any pair, or tim_sat
+   ===  ================  ==============================================
+
+10 Errors
+=========
+
+The table below lists every error case and its outcome.
+
+.. table:: Error outcomes
+
+   ==================================================  ==============================================================
+   Case                                                Outcome
+   ==================================================  ==============================================================
+   ``adc_valid_i`` low in a strobe cycle               Zero vector flagged as impulse, ``adc_missing`` (not in OFF)
+   ``adc_valid_i`` high off a strobe                   Ignored, ``adc_offstrobe`` (not in OFF)
+   ``tx_valid_i`` low in a strobe cycle                Zero level sent, ``underrun`` (not in OFF)
+   Saturation or clamp on the data path                Value clamps, per-unit event, counted
+   Load word out of range or duplicate                 Dropped, ``load_error``
+   DATA entry with a pair's set not ready              Zero set on that pair, ``thp_incomplete``, ``full_retrain_o``
+   Load word offered in DATA or in reset               Not accepted (``ld_ready_o`` low)
+   Unsupported rate                                    Refused, current rate kept, ``rate_refused``
+   Rate change                                         Flush (section 2.2)
+   Unwrapped phase beyond the limit                    ``timing_loss``
+   APB unmapped or illegal access                      ``pslverr_o``, no effect
+   ==================================================  ==============================================================
+
+11 Internal interfaces
+======================
+
+This section fixes the interfaces between units so that they can be built and
+replaced one at a time. Widths and structures are defined in ``dk_pkg``.
+
+* ``ctrl_t`` from ``dk_timing`` to every unit: the strobe of the port cycle,
+  the flush pulse (high in the flush cycle), the current rate and the current
+  mode. Units clear their valid bits and symbol-rate state at the end of the
+  flush cycle and suppress every loop update and event in it.
+* Transmit: ``dk_thp`` delivers the DAC codes of a vector with a valid bit
+  ``ThpLatency`` clocks after its strobe to the pair's ``dk_echo``, which keeps
+  the history and exports it to the other pairs' ``dk_next``.
+* Receive: every stage passes a valid bit, the vector's mode and its flags with
+  the samples. ``dk_rxcond`` delivers ``S`` at ``c_adc + 6``, ``dk_echo`` the
+  canceller output at ``c_adc + 8`` (it subtracts the NEXT replicas of
+  ``dk_next``), ``dk_ffe`` the folded value and ``Yu`` at ``c_adc + 16``,
+  ``dk_slicer`` the PCS outputs and the timing and error values at
+  ``c_adc + 20``.
+* Every receive unit reports its events aligned to ``c_adc + 20``
+  (``cond_evt_t`` from ``dk_rxcond``, one saturation bit from each of
+  ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``.
+* Every coefficient holder takes ``cbus_req_t`` and answers with ``cbus_rsp_t``
+  registered two cycles after the request. ``dk_regs`` selects the answer of
+  the holder that hit.
+
+12 Outputs not yet driven
+=========================
+
+The export stream (``ex_valid_o``, ``ex_pair_o``, ``ex_tap_o``, ``ex_coef_o``,
+``ex_last_o``) and ``fr_req_o`` belong to the DFE and the supervisor, which are
+not built. They are held at 0. ``ex_ready_i`` and ``fr_ack_i`` are not used.
+
+13 Rules fixed for units not yet built
+======================================
+
+The adaptation paths and the supervisor are not built. The following rules
+are fixed now so that the units built so far are sized for them, and both
+models will follow them.
+
+* The absolute MSE ceiling applies at all times, to divergence detection and
+  to snapshot promotion. Its register is limited to 4588 (0.28 level squared
+  in the units of section 5.7), below the 1/3 level squared that the modulo
+  slicer reports for random input.
+* In TRAIN and DATA the echo and NEXT update error is the slicer error
+  filtered with the time-reversed FFE taps, so that the average update keeps
+  its sign at every frequency. The transmit history is long enough for the
+  added delay.
+* In DATA the FFE taps next to the cursor (taps 5 and 7) keep the difference
+  they had at the end of training. Their updates are replaced by the mean of
+  the two updates, so the FFE cannot absorb a phase shift that the timing
+  loop should correct.

@@ -1,0 +1,104 @@
+=========================
+Disko-DSP Test Plan
+=========================
+
+1 Approach
+==========
+
+Every test runs in a C++ harness on Verilator with assertions on, from random
+initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) and with a
+fixed seed. The harness drives the ports of ``dk_dsp`` and compares every
+output, every cycle, with the bit-exact C++ model of the block. The model and
+the tests are written from the Interface Specification only. A cycle watchdog
+fails a test that does not finish.
+
+The AFE model applies the responses of the channel generator (cable insertion
+loss for 30, 55 and 100 m, hybrid echo, three NEXT aggressors, AWGN) on an
+oversampled grid, samples with the phase words and their stated latency, and
+quantizes to 10 bits with clipping. The link partner precodes PAM16 with the
+generator's coefficients. A double-precision NumPy model of the same data path
+gives the reference slicer SNR.
+
+``dk_thp`` also has a unit testbench, which compares the precoder with the
+bit-exact model and with a double-precision direct-form precoder.
+
+2 Test list
+===========
+
+The table below lists the tests of ``make test``. The suite and the build of
+each test are defined in the test runner.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``thp_*`` (unit)
+     - Random PAM16 streams against the bit-exact model and the direct-form
+       reference within the rounding bound; pre-fold values on the fold edges,
+       rounding ties, fold counts of 7 and -8; reordered, duplicate,
+       incomplete and out-of-range load streams; loads in DATA and in reset;
+       reset in mid-stream; DATA entry 63 and 64 clocks after the last change;
+       bus writes to the shadow set in DATA; every rate of both builds; flush.
+   * - ``data_<length>m_<rate>``
+     - DATA mode end to end on each channel model and rate of both builds,
+       noise-free and with AWGN: bit-exact against the model, no symbol errors
+       on noise-free channels, slicer SNR beside the NumPy reference.
+   * - ``latency_10g``
+     - ADC port to PCS port latency at 10G, measured with a marker, failing
+       above 28 clocks.
+   * - ``fold_boundary``
+     - Symbols at the modulo-fold boundary end to end, in the precoder and in
+       the slicer.
+   * - ``tim_converge``, ``tim_wander``
+     - The timing loop in DATA mode converges from a phase offset and tracks a
+       bounded wander.
+   * - ``tim_wrap``
+     - A pair's phase word crosses 1023/0 both ways and dithers on the
+       boundary in DATA mode, bit-exact and with no SNR loss.
+   * - ``tim_loss``
+     - The unwrapped phase beyond the limit reports timing loss.
+   * - ``canc_lead``, ``canc_rates``
+     - The leading echo of a newer symbol stays inside the canceller window
+       after a phase movement of one symbol, and the leading taps cancel at
+       every rate.
+   * - ``adc_missing``, ``adc_offstrobe``, ``underrun``
+     - Converter and PCS port errors, their flags, counters and interrupts.
+   * - ``load_faults``, ``load_in_data``
+     - Load stream faults through the top, and no load accepted in DATA.
+   * - ``reset_midtraffic``, ``reset_first_cycle``
+     - Reset in mid-traffic, and an APB access, a load word and an ADC vector
+       in the first cycle after reset.
+   * - ``apb_protocol``, ``apb_unmapped``, ``reg_reset_values``
+     - Back-to-back transfers, wait states, every PSLVERR case, PSTRB and
+       register reset values.
+   * - ``commit_rates``, ``coef_rw``, ``coef_update_collision``
+     - Commit on the strobe at every rate, coefficient write and read-back in
+       every holder's range, and a bus write meeting a loop update.
+   * - ``header_check``
+     - The C register header against the block through APB.
+
+3 Cases for units not yet built
+===============================
+
+The cases below wait for the adaptation paths, the DFE, the checkpoint and the
+supervisor.
+
+* A diverged FFE on a link at 26 dB slicer SNR is detected by the MSE ceiling
+  within 4,096 symbols, and a snapshot taken in that state is not promoted.
+* Cancellers converged in QUIET stay converged in DATA with an FFE whose
+  response relative to its cursor is negative at some frequency (taps 0.6, 1,
+  0.6 around the cursor).
+* A slow phase drift in DATA is pulled back by the timing loop and not
+  absorbed by the FFE over 200,000 symbols.
+* A persistent fault (an FFE step size 16 times too large) reaches fast
+  retrain within the supervisor bound, and a slow drift is detected.
+* A divergence injected at the start of a snapshot write rolls back to the
+  older bank.
+* A rate change from 10G to 2.5G in DATA raises the full-retrain request and
+  invalidates the snapshots.
+* Export under backpressure and a mode change during export.
+* ``adc_valid_i`` stuck low on one pair, early, double and missing fast-retrain
+  acknowledges, and a 2,000-symbol impulse burst with and before a valid
+  snapshot.

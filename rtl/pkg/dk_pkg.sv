@@ -1,0 +1,275 @@
+// ============================================================================
+// dk_pkg.sv : shared types, widths and arithmetic helpers
+// ============================================================================
+
+package dk_pkg;
+
+  // ==========================================================================
+  // Build and geometry
+  // ==========================================================================
+
+  localparam int unsigned NumPairs     = 4;
+  localparam int unsigned MaxLanes     = 2;
+  localparam int unsigned NumAggressor = NumPairs - 1;
+
+  localparam int unsigned FfeTaps      = 24;
+  localparam int unsigned FfeCursor    = 6;
+  localparam int unsigned DfeTaps      = 48;
+  localparam int unsigned ThpTaps      = 48;
+  localparam int unsigned ThpLookTaps  = ThpTaps + 2;
+
+  // canceller window leads the receive symbol by this many transmit symbols
+  localparam int unsigned CancLead     = 6;
+
+  function automatic int unsigned lanes_of(input bit ap_build);
+    return ap_build ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned echo_taps_of(input bit ap_build);
+    return ap_build ? 128 : 256;
+  endfunction
+
+  function automatic int unsigned next_taps_of(input bit ap_build);
+    return ap_build ? 32 : 64;
+  endfunction
+
+  // transmit history depth: taps, largest offset, lanes and the LMS delay
+  function automatic int unsigned hist_len_of(input bit ap_build);
+    return echo_taps_of(ap_build) + 80;
+  endfunction
+
+  // ==========================================================================
+  // Data path widths
+  // ==========================================================================
+
+  localparam int unsigned AdcWidth       = 10;
+  localparam int unsigned DacWidth       = 10;
+  localparam int unsigned IdxWidth       = 4;
+  localparam int unsigned SampleWidth    = 16;  // 2 bits below the ADC LSB
+  localparam int unsigned SampleFrac     = 2;
+  localparam int unsigned ReplicaWidth   = 18;
+  localparam int unsigned SoftWidth      = 12;  // 7 fraction bits, fold range
+  localparam int unsigned SoftFrac       = 7;
+  localparam int unsigned UnfoldWidth    = 18;
+  localparam int unsigned UnfoldDecWidth = 11;
+  localparam int unsigned ErrWidth       = 13;
+  localparam int unsigned MseWidth       = 24;
+  localparam int unsigned PhaseWidth     = 10;
+
+  // coefficient storage: filter bits on top, guard bits below
+  localparam int unsigned CancFiltWidth  = 16;
+  localparam int unsigned CancGuardWidth = 8;
+  localparam int unsigned CancCoefWidth  = CancFiltWidth + CancGuardWidth;
+  localparam int unsigned FfeFiltWidth   = 20;
+  localparam int unsigned FfeGuardWidth  = 8;
+  localparam int unsigned FfeCoefWidth   = FfeFiltWidth + FfeGuardWidth;
+  localparam int unsigned ThpCoefWidth   = 16;
+  localparam int unsigned ThpCoefFrac    = 13;
+
+  // loop state
+  localparam int unsigned LoopAccWidth   = 24;
+  localparam int unsigned TimAccWidth    = 32;
+
+  // ==========================================================================
+  // Modes and rates
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    ModeOff   = 2'd0,
+    ModeQuiet = 2'd1,
+    ModeTrain = 2'd2,
+    ModeData  = 2'd3
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    Rate10G  = 2'd0,
+    Rate5G   = 2'd1,
+    Rate2G5  = 2'd2,
+    RateNone = 2'd3
+  } rate_e;
+
+  function automatic bit rate_supported(input rate_e rate, input bit ap_build);
+    case (rate)
+      Rate10G:  return !ap_build;
+      Rate5G:   return 1'b1;
+      Rate2G5:  return 1'b1;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // strobe period in clocks, log2
+  function automatic logic [1:0] strobe_shift(input rate_e rate, input bit ap_build);
+    case (rate)
+      Rate10G:  return 2'd0;
+      Rate5G:   return ap_build ? 2'd0 : 2'd1;
+      default:  return ap_build ? 2'd1 : 2'd2;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Interface constants (clocks)
+  // ==========================================================================
+
+  localparam int unsigned AfeRoundTrip = 8;   // DAC port to ADC port
+  localparam int unsigned PhaseLatency = 4;   // phase word to sampling
+  localparam int unsigned ThpLatency   = 4;   // tx strobe to history write
+  localparam int unsigned CondLatency  = 6;   // ADC strobe to conditioned sample
+  localparam int unsigned ReplicaLatency = 6; // history write to replica
+  localparam int unsigned CancLatency  = 8;   // ADC strobe to canceller output
+  localparam int unsigned FfeLatency   = 16;  // ADC strobe to FFE output
+  localparam int unsigned RxLatency    = 20;  // ADC strobe to PCS port
+  localparam int unsigned TimLatency   = 24;  // ADC strobe to phase word
+  localparam int unsigned ThpReadyDelay = 64; // shadow change to set ready
+  localparam int unsigned CbusLatency  = 2;   // bus request to read data
+
+  // tx strobe to DAC port, clocks
+  function automatic int unsigned dac_delay(input rate_e rate);
+    return (rate == Rate2G5) ? 8 : 4;
+  endfunction
+
+  // history index of tap 0 for the last lane of a vector
+  function automatic int unsigned hist_offset(input rate_e rate);
+    case (rate)
+      Rate10G:  return 10;
+      Rate5G:   return 2;
+      default:  return 0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Common structures
+  // ==========================================================================
+
+  typedef struct packed {
+    logic  strobe;   // symbol strobe of the port cycle
+    logic  flush;    // rate change: clear symbol-rate state
+    rate_e rate;
+    mode_e mode;     // mode sampled at the last strobe
+  } ctrl_t;
+
+  typedef struct packed {
+    logic clip;
+    logic impulse;
+  } flags_t;
+
+  // live configuration from the register file
+  typedef struct packed {
+    logic        agc_en;
+    logic        dc_en;
+    logic        blw_en;
+    logic        tim_en;
+    logic [3:0]  agc_shift;
+    logic [4:0]  dc_shift;
+    logic [3:0]  blw_shift;
+    logic [15:0] agc_target;
+    logic [9:0]  imp_thresh;
+    logic [15:0] imp_hold;
+    logic [4:0]  tim_kp_shift;
+    logic [4:0]  tim_ki_shift;
+    logic [4:0]  tim_ko_shift;
+    logic [2:0]  tim_limit;
+    logic [23:0] mse_target;
+  } cfg_t;
+
+  // conditioning events of one pair, aligned to the PCS port cycle
+  typedef struct packed {
+    logic adc_missing;
+    logic adc_offstrobe;
+    logic clip;
+    logic impulse;
+    logic sat;
+  } cond_evt_t;
+
+  // transmit events, one cycle after their strobe or word
+  typedef struct packed {
+    logic underrun;
+    logic load_error;
+    logic incomplete;
+  } tx_evt_t;
+
+  // holders on the coefficient bus
+  localparam int unsigned CbusHolders = 4 * NumPairs + 2;
+  localparam int unsigned CbusIdxThp  = 4 * NumPairs;
+  localparam int unsigned CbusIdxTim  = 4 * NumPairs + 1;
+
+  // ==========================================================================
+  // Coefficient bus
+  // ==========================================================================
+
+  localparam int unsigned CbusAddrWidth = 13;
+  localparam int unsigned CbusDataWidth = 32;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     write;
+    logic [CbusAddrWidth-1:0] addr;
+    logic [CbusDataWidth-1:0] wdata;
+  } cbus_req_t;
+
+  typedef struct packed {
+    logic                     hit;     // the holder owns the address
+    logic [CbusDataWidth-1:0] rdata;
+  } cbus_rsp_t;
+
+  // word address map
+  localparam logic [CbusAddrWidth-1:0] CbusPairStride = 13'h0400;
+  localparam logic [9:0] CbusEchoBase   = 10'h000;
+  localparam logic [9:0] CbusNextBase   = 10'h100;
+  localparam logic [9:0] CbusNextStride = 10'h040;
+  localparam logic [9:0] CbusFfeBase    = 10'h1c0;
+  localparam logic [9:0] CbusThpBase    = 10'h200;
+  localparam logic [9:0] CbusAgcGain    = 10'h240;
+  localparam logic [9:0] CbusDcAcc      = 10'h241;
+  localparam logic [9:0] CbusBlwAcc     = 10'h242;
+  localparam logic [9:0] CbusTimOffset  = 10'h250;
+  localparam logic [CbusAddrWidth-1:0] CbusTimPhase = 13'h1000;
+  localparam logic [CbusAddrWidth-1:0] CbusTimInteg = 13'h1001;
+
+  // ==========================================================================
+  // Arithmetic helpers
+  // ==========================================================================
+
+  localparam int unsigned WideWidth = 64;
+  typedef logic signed [WideWidth-1:0] wide_t;
+
+  // saturate a signed value to width bits
+  function automatic wide_t sat_s(input wide_t value, input int unsigned width);
+    wide_t max_value;
+    wide_t min_value;
+    max_value = (wide_t'(1) <<< (width - 1)) - 1;
+    min_value = -(wide_t'(1) <<< (width - 1));
+    if (value > max_value) return max_value;
+    if (value < min_value) return min_value;
+    return value;
+  endfunction
+
+  function automatic logic sat_s_hit(input wide_t value, input int unsigned width);
+    wide_t max_value;
+    wide_t min_value;
+    max_value = (wide_t'(1) <<< (width - 1)) - 1;
+    min_value = -(wide_t'(1) <<< (width - 1));
+    return (value > max_value) || (value < min_value);
+  endfunction
+
+  // clamp a signed value to an unsigned range of width bits
+  function automatic wide_t sat_u(input wide_t value, input int unsigned width);
+    wide_t max_value;
+    max_value = (wide_t'(1) <<< width) - 1;
+    if (value > max_value) return max_value;
+    if (value < 0) return '0;
+    return value;
+  endfunction
+
+  function automatic logic sat_u_hit(input wide_t value, input int unsigned width);
+    wide_t max_value;
+    max_value = (wide_t'(1) <<< width) - 1;
+    return (value > max_value) || (value < 0);
+  endfunction
+
+  // round half up and shift right arithmetically
+  function automatic wide_t round_shift(input wide_t value, input int unsigned shift);
+    if (shift == 0) return value;
+    return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+endpackage
