@@ -384,6 +384,10 @@ TRAIN and DATA::
    S[l] = sat16(Z[l] - blw)
    BA  <= sat24(BA + ((sum over lanes err[l]) * 64 >>> BLW_SHIFT))
 
+Each loop reads its enable bit, shift and target in the cycle in which it
+writes its state (AGC ``c_adc + 3``, DC ``c_adc + 4``, BLW ``c_adc + 20``).
+``IMP_CFG`` is read in the ADC strobe cycle.
+
 ``S`` is the conditioned sample. ``>>>`` is an arithmetic shift (floor),
 ``sat16`` and ``sat24`` saturate to the signed width, and ``clampU24`` to
 [0, 2^24 - 1]. Each loop's update becomes visible to a later vector after the
@@ -396,12 +400,13 @@ Let ``x_q[m]`` be the DAC code of symbol ``m`` of pair ``q``, with
 ``x_q[m] = 0`` for symbols sent before the last reset or flush. For receive
 symbol ``n`` of pair ``p`` the replicas are::
 
-   echo[n]    = sat18((sum(k = 0 .. Te-1) Fe[k] * x_p[n + 6 - k] + 2^11) >>> 12)
-   next_j[n]  = sat18((sum(k = 0 .. Tn-1) Fn_j[k] * x_q(j)[n + 6 - k] + 2^11) >>> 12)
+   echo[n]    = sat20((sum(k = 0 .. Te-1) Fe[k] * x_p[n + 6 - k] + 2^9) >>> 10)
+   next_j[n]  = sat20((sum(k = 0 .. Tn-1) Fn_j[k] * x_q(j)[n + 6 - k] + 2^9) >>> 10)
 
 ``Te`` and ``Tn`` are the echo and NEXT tap counts of the build. ``Fe`` and
 ``Fn`` are the top 16 bits (the filter bits) of the 24-bit stored
-coefficients, in units of ``2^-14`` ADC LSB per DAC code step. The canceller
+coefficients, in units of ``2^-14`` ADC LSB per DAC code step. The replicas
+are in units of 1/16 ADC LSB. The canceller
 window leads the receive symbol by 6 transmit symbols, so the leading echo of a
 symbol newer than ``n`` stays inside the window for any phase movement up to
 the largest timing-loss limit (4 symbols, section 6) plus two symbols of
@@ -411,9 +416,11 @@ of ``{0, 1, 2, 3}`` without ``p``.
 
 The canceller output is::
 
-   C[n] = sat16(S[n] - echo[n] - next_0[n] - next_1[n] - next_2[n])
+   C[n] = sat18(4 * S[n] - echo[n] - next_0[n] - next_1[n] - next_2[n])
 
-The difference is formed exactly before one saturation. A saturated replica
+``C`` is 18-bit two's complement in units of 1/16 ADC LSB. The difference is
+formed exactly before one saturation, so the replicas add no rounding beyond
+their own 1/16 LSB grid. A saturated replica
 raises ``sat_echo`` or ``sat_next``, and a saturated ``C`` raises ``sat_echo``.
 
 The sums are exact: no partial sum is saturated or wraps. The filter
@@ -431,11 +438,11 @@ code, with the per-rate ``off`` of section 7.
 --------------------------
 
 The FFE has 24 taps with the cursor at tap 6. Its coefficients are stored in
-28 bits, of which the top 20 (``Ff[k]``, units of ``2^-18`` level per LSB of
+28 bits, of which the top 20 (``Ff[k]``, units of ``2^-20`` level per LSB of
 ``C``) are the filter bits. With ``C`` from section 5.3::
 
-   V[n]  = sum(k = 0 .. 23) Ff[k] * C[n - k]             (exact, units 2^-18 level)
-   Yr[n] = (V[n] + 2^10) >>> 11                           (units 2^-7 level)
+   V[n]  = sum(k = 0 .. 23) Ff[k] * C[n - k]             (exact, units 2^-20 level)
+   Yr[n] = (V[n] + 2^12) >>> 13                           (units 2^-7 level)
 
 ``C[m]`` is zero for symbols before the last reset or flush. The filter
 coefficients are read in cycle ``c_adc(w) + 9``. In DATA mode the value passed
@@ -494,10 +501,11 @@ Each pair computes a Mueller-Muller error per symbol::
 
    z[n] = y[n] * d[n-1] - y[n-1] * d[n]
 
-In TRAIN ``y`` is the PAM2 soft value ``q`` and ``d`` the PAM2 level. In DATA
-``y`` is the unfolded value ``Yu`` and ``d`` the unfolded decision ``du``,
-because the folded values carry no timing information under precoding. In
-OFF and QUIET the error is 0. For lane 0, ``n - 1`` is the last symbol of the
+In OFF, QUIET and TRAIN ``y`` is the PAM2 soft value ``q`` and ``d`` the PAM2
+level. In DATA ``y`` is the unfolded value ``Yu`` and ``d`` the unfolded
+decision ``du``, because the folded values carry no timing information under
+precoding. In OFF and QUIET the error is 0. After reset and after a flush the
+previous symbol is ``y = d = 0`` and unflagged. For lane 0, ``n - 1`` is the last symbol of the
 previous vector of the pair, whatever its mode. The pair error of vector ``w``
 is ``zp = sum over lanes z`` when neither vector ``w`` nor ``w - 1`` is
 flagged. Otherwise the pair is frozen for this vector.
@@ -516,7 +524,9 @@ offsets ``OF[p]``, all 32-bit two's complement in units of ``2^-12`` phase code
    OF[p]<= sat32(OF[p] + (zp >>> KO_SHIFT))         unfrozen pairs only
 
 ``IN'`` is the integrator after this update (unchanged in master mode,
-``master_i`` high). The loop updates once per vector when ``TIM_EN`` is set and
+``master_i`` high). The loop state of vector ``w`` is written at the end of
+cycle ``c_adc(w) + 23``, and ``TIM_EN``, the shifts, ``TIM_LIMIT`` and
+``master_i`` are read in that cycle. The loop updates once per vector when ``TIM_EN`` is set and
 the vector's mode is TRAIN or DATA. A saturation raises the ``tim_sat`` event.
 
 6.3 Phase words and timing loss
@@ -652,7 +662,8 @@ value. The live set changes only at a DATA entry.
 ``dk_regs`` is an APB4 slave with 32-bit data and a 12-bit byte address.
 Registers are word aligned and the two low address bits are ignored. A
 transfer completes in the access cycle with ``pready_o`` high.
-``pready_o`` is high in every access cycle except:
+``pready_o`` is low in idle and setup cycles, and high in every access cycle
+except:
 
 * while the block is in reset (it is low),
 * an access to ``COEF_CMD`` with a read command, which waits until the bus read
@@ -691,7 +702,7 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    ======  =================  ======  ===========  ================================================
    0x000   ID                 RO      0x444B0100   Block identifier
    0x004   BUILD              RO      build        [0] ap build, [15:8] NEXT taps, [31:16] echo taps
-   0x008   STATUS             RO      0x00000000   [1:0] rate, [3:2] mode, [7:4] precoder set ready per pair, [8] full-retrain request
+   0x008   STATUS             RO      rate         [1:0] rate, [3:2] mode, [7:4] precoder set ready per pair, [8] full-retrain request
    0x00C   CTRL               RW      0x00000000   [0] AGC_EN, [1] DC_EN, [2] BLW_EN, [3] TIM_EN
    0x010   COMMIT             WO      -            [0] 1: commit at the next strobe
    0x014   LOOP_STEP          RW SH   0x000A1008   [3:0] AGC_SHIFT, [12:8] DC_SHIFT, [19:16] BLW_SHIFT

@@ -47,7 +47,9 @@ package dk_pkg;
   localparam int unsigned IdxWidth       = 4;
   localparam int unsigned SampleWidth    = 16;  // 2 bits below the ADC LSB
   localparam int unsigned SampleFrac     = 2;
-  localparam int unsigned ReplicaWidth   = 18;
+  localparam int unsigned ReplicaWidth   = 20;  // 4 bits below the ADC LSB
+  localparam int unsigned CancWidth      = 18;
+  localparam int unsigned CancFrac       = 4;
   localparam int unsigned SoftWidth      = 12;  // 7 fraction bits, fold range
   localparam int unsigned SoftFrac       = 7;
   localparam int unsigned UnfoldWidth    = 18;

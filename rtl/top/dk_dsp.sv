@@ -158,12 +158,12 @@ module dk_dsp
     logic [Lanes-1:0][SampleWidth-1:0]   cond_data;
 
     logic                                        next_valid;
-    logic [NumAggressor-1:0][Lanes-1:0][17:0]    next_replica;
+    logic [NumAggressor-1:0][Lanes-1:0][ReplicaWidth-1:0] next_replica;
 
     logic                                canc_valid;
     mode_e                               canc_mode;
     flags_t                              canc_flags;
-    logic [Lanes-1:0][SampleWidth-1:0]   canc_data;
+    logic [Lanes-1:0][CancWidth-1:0]     canc_data;
 
     logic                                ffe_valid;
     mode_e                               ffe_mode;

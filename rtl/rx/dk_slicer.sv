@@ -1,0 +1,259 @@
+// ============================================================================
+// dk_slicer.sv : modulo and training slicer, MSE and margin
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_slicer
+  import dk_pkg::*;
+#(
+  parameter bit ApBuild = 1'b0,
+  localparam int unsigned Lanes = lanes_of(ApBuild)
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  ctrl_t                                ctrl_i,
+  input  cfg_t                                 cfg_i,
+
+  // equalized values
+  input  logic                                 ffe_valid_i,
+  input  mode_e                                ffe_mode_i,
+  input  flags_t                               ffe_flags_i,
+  input  logic [Lanes-1:0][SoftWidth-1:0]      ffe_soft_i,
+  input  logic [Lanes-1:0][UnfoldWidth-1:0]    ffe_unfold_i,
+
+  // decisions and errors
+  output logic                                 slc_valid_o,
+  output mode_e                                slc_mode_o,
+  output flags_t                               slc_flags_o,
+  output logic [Lanes-1:0][SoftWidth-1:0]      slc_soft_o,
+  output logic [Lanes-1:0][IdxWidth-1:0]       slc_dec_o,
+  output logic [Lanes-1:0][ErrWidth-1:0]       slc_err_o,
+  output logic [Lanes-1:0][UnfoldWidth-1:0]    tim_y_o,
+  output logic [Lanes-1:0][UnfoldDecWidth-1:0] tim_d_o,
+  output logic [MseWidth-1:0]                  mse_o,
+  output logic [MseWidth-1:0]                  margin_o
+);
+
+  // ==========================================================================
+  // Widths and stages
+  // ==========================================================================
+
+  localparam int unsigned ClampWidth = SoftWidth;
+  localparam int unsigned SqWidth    = 2 * ClampWidth - 1;
+  localparam int unsigned LevelShift = SoftFrac;
+  localparam int unsigned DecShift   = SoftFrac + 1;
+
+  // stage numbers are clocks after the ADC strobe
+  localparam int unsigned InStage     = FfeLatency + 1;
+  localparam int unsigned SliceStage  = InStage + 1;
+  localparam int unsigned SquareStage = InStage + 2;
+  localparam int unsigned OutStage    = RxLatency;
+
+  localparam logic signed [UnfoldDecWidth-1:0] Pam2Level = UnfoldDecWidth'(9);
+
+  typedef struct packed {
+    logic   valid;
+    mode_e  mode;
+    flags_t flags;
+  } tag_t;
+
+  typedef struct packed {
+    logic [Lanes-1:0][SoftWidth-1:0]      folded;
+    logic [Lanes-1:0][IdxWidth-1:0]       dec;
+    logic [Lanes-1:0][ErrWidth-1:0]       err;
+    logic [Lanes-1:0][UnfoldWidth-1:0]    tim_y;
+    logic [Lanes-1:0][UnfoldDecWidth-1:0] tim_d;
+  } slice_t;
+
+  // ==========================================================================
+  // Tag pipeline
+  // ==========================================================================
+
+  tag_t [OutStage:InStage] tag_q;
+  tag_t                    tag_in;
+
+  always_comb begin
+    tag_in       = '0;
+    tag_in.valid = ffe_valid_i;
+    tag_in.mode  = ffe_mode_i;
+    tag_in.flags = ffe_flags_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (ctrl_i.flush) begin
+      tag_q <= '0;
+    end else begin
+      tag_q[InStage] <= tag_in;
+      for (int s = InStage + 1; s <= OutStage; s++) begin
+        tag_q[s] <= tag_q[s-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DFE summing point, bypassed (c+16)
+  // ==========================================================================
+
+  logic [Lanes-1:0][SoftWidth-1:0]   soft_q;
+  logic [Lanes-1:0][UnfoldWidth-1:0] unfold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_q   <= '0;
+      unfold_q <= '0;
+    end else if (ffe_valid_i) begin
+      soft_q   <= ffe_soft_i;
+      unfold_q <= ffe_unfold_i;
+    end
+  end
+
+  // ==========================================================================
+  // Decisions (c+17)
+  // ==========================================================================
+
+  logic signed [SoftWidth-1:0]      q;
+  logic signed [UnfoldWidth-1:0]    yu;
+  logic signed [UnfoldDecWidth-1:0] level;
+  mode_e                            mode_slice;
+  slice_t                           slice_d;
+  slice_t                           slice_q;
+
+  assign mode_slice = tag_q[InStage].mode;
+
+  always_comb begin
+    slice_d = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      q  = $signed(soft_q[l]);
+      yu = $signed(unfold_q[l]);
+
+      if (mode_slice == ModeData) begin
+        // nearest odd level of the folded and the unfolded value, ties up
+        level             = UnfoldDecWidth'($signed({q[SoftWidth-1 -: IdxWidth], 1'b1}));
+        slice_d.dec[l]    = q[SoftWidth-1 -: IdxWidth] ^ 4'b1000;
+        slice_d.tim_y[l]  = yu;
+        slice_d.tim_d[l]  = {yu[UnfoldWidth-1:DecShift], 1'b1};
+      end else begin
+        level             = q[SoftWidth-1] ? -Pam2Level : Pam2Level;
+        slice_d.dec[l]    = q[SoftWidth-1] ? IdxWidth'(0) : IdxWidth'(1);
+        slice_d.tim_y[l]  = UnfoldWidth'(q);
+        slice_d.tim_d[l]  = level;
+      end
+
+      slice_d.folded[l] = q;
+      slice_d.err[l]    = ErrWidth'(q) - (ErrWidth'(level) <<< LevelShift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_q <= '0;
+    end else if (tag_q[InStage].valid) begin
+      slice_q <= slice_d;
+    end
+  end
+
+  // ==========================================================================
+  // Error squares (c+18) and output registers (c+19)
+  // ==========================================================================
+
+  logic signed [ClampWidth-1:0]   err_clamp;
+  logic [Lanes-1:0][SqWidth-1:0]  sq_d;
+  logic [Lanes-1:0][SqWidth-1:0]  sq_q;
+  logic [Lanes-1:0][SqWidth-1:0]  sq_out_q;
+  slice_t                         square_q;
+  slice_t                         out_q;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      err_clamp = ClampWidth'(sat_s(wide_t'($signed(slice_q.err[l])), ClampWidth));
+      sq_d[l]   = SqWidth'(err_clamp * err_clamp);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_q     <= '0;
+      square_q <= '0;
+      sq_out_q <= '0;
+      out_q    <= '0;
+    end else begin
+      if (tag_q[SliceStage].valid) begin
+        sq_q     <= sq_d;
+        square_q <= slice_q;
+      end
+      if (tag_q[SquareStage].valid) begin
+        sq_out_q <= sq_q;
+        out_q    <= square_q;
+      end
+    end
+  end
+
+  assign slc_valid_o = tag_q[OutStage].valid;
+  assign slc_mode_o  = tag_q[OutStage].mode;
+  assign slc_flags_o = tag_q[OutStage].flags;
+  assign slc_soft_o  = out_q.folded;
+  assign slc_dec_o   = out_q.dec;
+  assign slc_err_o   = out_q.err;
+  assign tim_y_o     = out_q.tim_y;
+  assign tim_d_o     = out_q.tim_d;
+
+  // ==========================================================================
+  // MSE and margin (c+20)
+  // ==========================================================================
+
+  logic                         mse_update;
+  logic signed [MseWidth:0]     margin_diff;
+
+  assign mse_update = slc_valid_o && (slc_flags_o == '0)
+                      && ((slc_mode_o == ModeTrain) || (slc_mode_o == ModeData))
+                      && !ctrl_i.flush;
+
+  dk_mse #(
+    .Lanes   (Lanes),
+    .SqWidth (SqWidth)
+  ) u_mse (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .update_i (mse_update),
+    .sq_i     (sq_out_q),
+    .mse_o    (mse_o)
+  );
+
+  assign margin_diff = $signed({1'b0, cfg_i.mse_target}) - $signed({1'b0, mse_o});
+  assign margin_o    = MseWidth'(sat_s(wide_t'(margin_diff), MseWidth));
+
+  logic unused_inputs;
+  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i.agc_en, cfg_i.dc_en,
+                           cfg_i.blw_en, cfg_i.tim_en, cfg_i.agc_shift, cfg_i.dc_shift,
+                           cfg_i.blw_shift, cfg_i.agc_target, cfg_i.imp_thresh, cfg_i.imp_hold,
+                           cfg_i.tim_kp_shift, cfg_i.tim_ki_shift, cfg_i.tim_ko_shift,
+                           cfg_i.tim_limit};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The reset also disables the properties, which Verilator reads as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  `DK_ASSERT(SlcLatency_A, slc_valid_o |-> $past(ffe_valid_i, OutStage - FfeLatency),
+             clk_i, rst_ni)
+  `DK_ASSERT(SlcStrobeAligned_A, slc_valid_o && !ctrl_i.flush |-> ctrl_i.strobe, clk_i, rst_ni)
+  `DK_ASSERT(SlcTagTravels_A,
+             slc_valid_o |-> (slc_mode_o == $past(ffe_mode_i, OutStage - FfeLatency))
+             && (slc_flags_o == $past(ffe_flags_i, OutStage - FfeLatency)), clk_i, rst_ni)
+  `DK_ASSERT(SlcSoftTravels_A,
+             slc_valid_o |-> (slc_soft_o == $past(ffe_soft_i, OutStage - FfeLatency)),
+             clk_i, rst_ni)
+  `DK_ASSERT(SlcDataKnown_A, slc_valid_o |-> !$isunknown({slc_mode_o, slc_flags_o, slc_soft_o,
+             slc_dec_o, slc_err_o, tim_y_o, tim_d_o}), clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(SlcValidKnown_A, slc_valid_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(SlcMarginKnown_A, margin_o, clk_i, rst_ni)
+  `DK_ASSERT(SlcMseClean_A, (mse_o != $past(mse_o)) |-> $past(slc_valid_o && (slc_flags_o == '0)
+             && !ctrl_i.flush && ((slc_mode_o == ModeTrain) || (slc_mode_o == ModeData))),
+             clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
