@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test test-long syn-thp clean
+.PHONY: all lint elab test syn-thp clean
 
 all: lint elab test
 
@@ -43,11 +43,9 @@ elab-%:
 -include dv/unit/thp/thp.mk
 -include dv/tb/tb.mk
 
-test:
-	python3 dv/tests/run_tests.py --build-dir $(BUILD_DIR) --suite ci
-
-test-long:
-	python3 dv/tests/run_tests.py --build-dir $(BUILD_DIR) --suite long
+# unit tests first, then the top-level suite, whose runner prints the last line
+test: test-thp
+	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================
 # Synthesis

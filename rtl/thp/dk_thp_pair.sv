@@ -1,0 +1,355 @@
+// ============================================================================
+// dk_thp_pair.sv : precoder recursion and output stages of one pair
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_thp_pair
+  import dk_pkg::*;
+#(
+  parameter int unsigned Lanes     = 2,
+  parameter int unsigned CWidth    = 20,
+  parameter int unsigned N2Width   = 16,
+  localparam int unsigned AccTaps  = ThpLookTaps - Lanes
+) (
+  input  logic                                   clk_i,
+  // the assertion macros also sample the reset, in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                   rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                                   flush_i,
+
+  // live set load at a DATA entry
+  input  logic                                   load_i,
+  input  logic                                   load_ready_i,
+  input  logic [ThpCoefWidth-1:0]                prep_b1_i,
+  input  logic [N2Width-1:0]                     prep_n2_i,
+  input  logic [ThpLookTaps:2][CWidth-1:0]       prep_c_i,
+
+  // mapped vector, one clock before the recursion
+  input  logic                                   valid_i,
+  input  logic                                   data_i,
+  input  logic [Lanes-1:0][4:0]                  level_i,
+  input  logic [Lanes-1:0][DacWidth-1:0]         bypass_i,
+
+  // output stages
+  input  logic                                   dac_load_i,
+  input  logic                                   dac_late_i,
+  output logic [Lanes-1:0][DacWidth-1:0]         hist_code_o,
+  output logic [Lanes-1:0][DacWidth-1:0]         dac_code_o
+);
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  // every precoder sum is taken modulo 2^27, units of 2^-18 level
+  localparam int unsigned SumWidth  = 27;
+  localparam int unsigned OffWidth  = SumWidth - 10;
+  localparam int unsigned FoldCount = 16;
+  localparam int unsigned IdxCount  = 32;
+  localparam int unsigned LateDepth = 3;
+
+  typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [OffWidth-1:0] off_t;
+  typedef logic [4:0]          fold_idx_t;  // R[13:9], W = idx[4:1] + idx[0]
+
+  function automatic sum_t coef_product(input logic [CWidth-1:0] coef,
+                                        input logic [DacWidth-1:0] code);
+    return sum_t'($signed(coef) * $signed(code));
+  endfunction
+
+  function automatic sum_t level_product(input logic [ThpCoefWidth:0] coef,
+                                         input logic [4:0] level);
+    return sum_t'($signed(coef) * $signed(level)) << 5;
+  endfunction
+
+  function automatic sum_t n2_product(input logic [N2Width-1:0] n2,
+                                      input logic [4:0] level);
+    return sum_t'($signed({1'b0, n2}) * $signed(level)) << 5;
+  endfunction
+
+  function automatic logic [3:0] fold_of(input fold_idx_t idx);
+    return idx[4:1] + 4'(idx[0]);
+  endfunction
+
+  // ==========================================================================
+  // Live set
+  // ==========================================================================
+
+  logic [ThpCoefWidth-1:0]          b1_q;
+  logic [N2Width-1:0]               n2_q;
+  logic [ThpLookTaps:2][CWidth-1:0] c_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b1_q <= '0;
+      n2_q <= '0;
+      c_q  <= '0;
+    end else if (load_i) begin
+      b1_q <= load_ready_i ? prep_b1_i : '0;
+      n2_q <= load_ready_i ? prep_n2_i : '0;
+      c_q  <= load_ready_i ? prep_c_i : '0;
+    end
+  end
+
+  // fold-count multiples of B1 and N2, shifted by 10
+  off_t [FoldCount-1:0] off_b1;
+  off_t [FoldCount-1:0] off_n2;
+
+  for (genvar w = 0; w < FoldCount; w++) begin : g_off
+    localparam int FoldValue = (w >= FoldCount / 2) ? w - FoldCount : w;
+    localparam logic signed [4:0] Fold = 5'(FoldValue);
+    assign off_b1[w] = off_t'($signed(b1_q) * Fold);
+    assign off_n2[w] = off_t'($signed({1'b0, n2_q}) * Fold);
+  end
+
+  function automatic sum_t off_of(input off_t off);
+    return {off, 10'b0};
+  endfunction
+
+  // ==========================================================================
+  // Level terms, one clock ahead
+  // ==========================================================================
+
+  // levels of the last two symbols before the vector, newest first, zero
+  // outside DATA
+  logic [1:0][4:0] prev_q;
+  logic [1:0][4:0] prev_d;
+
+  sum_t [Lanes-1:0] pre_d;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_pre
+    logic [4:0] level_m1;
+    logic [4:0] level_m2;
+
+    if (l == 0) begin : g_first
+      assign level_m1 = prev_q[0];
+      assign level_m2 = prev_q[1];
+    end else begin : g_second
+      assign level_m1 = level_i[0];
+      assign level_m2 = prev_q[0];
+    end
+
+    assign pre_d[l] = (sum_t'($signed(level_i[l])) << 18) + sum_t'(1 << 12)
+                    - level_product({b1_q[ThpCoefWidth-1], b1_q}, level_m1)
+                    + n2_product(n2_q, level_m2);
+  end
+
+  if (Lanes == 2) begin : g_prev_two
+    assign prev_d = {level_i[0], level_i[1]};
+  end else begin : g_prev_one
+    assign prev_d = {prev_q[0], level_i[0]};
+  end
+
+  logic                               s3_valid_q;
+  logic                               s3_data_q;
+  sum_t [Lanes-1:0]                   s3_pre_q;
+  logic [Lanes-1:0][DacWidth-1:0]     s3_bypass_q;
+  logic [Lanes-1:0][4:0]              s3_level_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_q      <= '0;
+      s3_valid_q  <= 1'b0;
+      s3_data_q   <= 1'b0;
+      s3_pre_q    <= '0;
+      s3_bypass_q <= '0;
+      s3_level_q  <= '0;
+    end else if (flush_i) begin
+      prev_q      <= '0;
+      s3_valid_q  <= 1'b0;
+      s3_data_q   <= 1'b0;
+    end else begin
+      s3_valid_q <= valid_i;
+      if (valid_i) begin
+        prev_q      <= data_i ? prev_d : '0;
+        s3_data_q   <= data_i;
+        s3_pre_q    <= pre_d;
+        s3_bypass_q <= bypass_i;
+        s3_level_q  <= level_i;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Recursion
+  // ==========================================================================
+
+  // E = a - 32 W, so the B1 and N2 terms split into level products, formed a
+  // clock ahead, and fold-count multiples picked by the registered fold
+  // index. The only products left in the loop are C2 and C3 with the newest
+  // codes.
+
+  // X and fold index of the last two symbols, newest first
+  logic [1:0][DacWidth-1:0] x_q;
+  fold_idx_t [1:0]          idx_q;
+
+  // contributions of older outputs to the next symbols
+  sum_t [AccTaps-1:0]       acc_q;
+  sum_t [AccTaps-1:0]       acc_d;
+
+  logic [Lanes-1:0][DacWidth-1:0] x_new;
+  fold_idx_t [Lanes-1:0]          idx_new;
+
+  off_t [IdxCount-1:0] off_b1_idx;
+  for (genvar t = 0; t < IdxCount; t++) begin : g_off_idx
+    localparam fold_idx_t Idx = fold_idx_t'(t);
+    localparam int unsigned Fold = (int'(Idx[4:1]) + int'(Idx[0])) % FoldCount;
+    assign off_b1_idx[t] = off_b1[Fold];
+  end
+
+  sum_t        u0;
+  logic [13:0] r0;
+
+  if (Lanes == 2) begin : g_loop_two
+
+    sum_t                 base1;
+    off_t [IdxCount-1:0]  cand1;
+    off_t                 sel1;
+
+    // lane 0: newest history products inside the loop
+    assign u0 = s3_pre_q[0] + acc_q[0]
+              + off_of(off_b1_idx[idx_q[0]])
+              - off_of(off_n2[fold_of(idx_q[1])])
+              - coef_product(c_q[2], x_q[1]);
+    assign r0 = u0[SumWidth-1:13];
+
+    // lane 1: one candidate per fold count of lane 0
+    assign base1 = s3_pre_q[1] + acc_q[1]
+                 - off_of(off_n2[fold_of(idx_q[0])])
+                 - coef_product(c_q[2], x_q[0])
+                 - coef_product(c_q[3], x_q[1]);
+
+    for (genvar t = 0; t < IdxCount; t++) begin : g_cand
+      assign cand1[t] = base1[SumWidth-1:10] + off_b1_idx[t];
+    end
+
+    assign sel1 = cand1[r0[13:9]];
+
+    assign x_new   = {sel1[12:3], r0[9:0]};
+    assign idx_new = {sel1[16:12], r0[13:9]};
+
+    logic unused_low;
+    assign unused_low = ^{u0[12:0], base1[9:0], sel1[2:0]};
+
+  end else begin : g_loop_one
+
+    assign u0 = s3_pre_q[0] + acc_q[0]
+              + off_of(off_b1_idx[idx_q[0]])
+              - off_of(off_n2[fold_of(idx_q[1])]);
+    assign r0 = u0[SumWidth-1:13];
+
+    assign x_new   = r0[9:0];
+    assign idx_new = r0[13:9];
+
+    logic unused_low;
+    assign unused_low = ^u0[12:0];
+
+  end
+
+  // older outputs enter the accumulators a vector after they were formed
+  for (genvar j = 0; j < AccTaps; j++) begin : g_acc
+    sum_t shifted;
+    sum_t products;
+
+    if (j + Lanes < AccTaps) begin : g_shift
+      assign shifted = acc_q[j + Lanes];
+    end else begin : g_tail
+      assign shifted = '0;
+    end
+
+    if (Lanes == 2 && j + 4 <= ThpLookTaps) begin : g_two
+      assign products = coef_product(c_q[j + 3], x_q[0]) + coef_product(c_q[j + 4], x_q[1]);
+    end else if (Lanes == 2) begin : g_two_tail
+      assign products = coef_product(c_q[j + 3], x_q[0]);
+    end else begin : g_one
+      assign products = coef_product(c_q[j + 2], x_q[0]);
+    end
+
+    assign acc_d[j] = shifted - products;
+  end
+
+  logic [Lanes-1:0][DacWidth-1:0] code_new;
+  assign code_new = s3_data_q ? x_new : s3_bypass_q;
+
+  logic [1:0][DacWidth-1:0] x_next;
+  fold_idx_t [1:0]          idx_next;
+
+  if (Lanes == 2) begin : g_state_two
+    assign x_next   = {x_new[0], x_new[1]};
+    assign idx_next = {idx_new[0], idx_new[1]};
+  end else begin : g_state_one
+    assign x_next   = {x_q[0], x_new[0]};
+    assign idx_next = {idx_q[0], idx_new[0]};
+  end
+
+  logic [Lanes-1:0][DacWidth-1:0] hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_q    <= '0;
+      idx_q  <= '0;
+      acc_q  <= '0;
+      hist_q <= '0;
+    end else if (flush_i) begin
+      x_q   <= '0;
+      idx_q <= '0;
+      acc_q <= '0;
+    end else if (s3_valid_q) begin
+      hist_q <= code_new;
+      if (s3_data_q) begin
+        x_q   <= x_next;
+        idx_q <= idx_next;
+        acc_q <= acc_d;
+      end else begin
+        x_q   <= '0;
+        idx_q <= '0;
+        acc_q <= '0;
+      end
+    end
+  end
+
+  assign hist_code_o = hist_q;
+
+  // ==========================================================================
+  // DAC delay
+  // ==========================================================================
+
+  logic [LateDepth-1:0][Lanes-1:0][DacWidth-1:0] late_q;
+  logic [Lanes-1:0][DacWidth-1:0]                dac_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+      dac_q  <= '0;
+    end else begin
+      late_q <= {late_q[LateDepth-2:0], hist_q};
+      if (dac_load_i) begin
+        dac_q <= dac_late_i ? late_q[LateDepth-1] : code_new;
+      end
+    end
+  end
+
+  assign dac_code_o = dac_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `DK_ASSERT(ThpStateZeroOutsideData,
+             (s3_valid_q && !s3_data_q) |=> (x_q == '0 && idx_q == '0 && acc_q == '0),
+             clk_i, rst_ni)
+
+  // a zero live set passes 32 * a through unchanged
+  logic [Lanes-1:0][DacWidth-1:0] scaled_level;
+  for (genvar l = 0; l < Lanes; l++) begin : g_scaled
+    assign scaled_level[l] = {s3_level_q[l], 5'b0};
+  end
+
+  `DK_ASSERT(ThpZeroSetCode,
+             (s3_valid_q && s3_data_q && b1_q == '0 && n2_q == '0 && c_q == '0)
+               |-> (x_new == scaled_level),
+             clk_i, rst_ni)
+
+endmodule

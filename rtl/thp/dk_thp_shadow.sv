@@ -1,0 +1,188 @@
+// ============================================================================
+// dk_thp_shadow.sv : precoder shadow set, load stream and bus holder
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_thp_shadow
+  import dk_pkg::*;
+(
+  input  logic                                             clk_i,
+  // the assertion macros also sample the reset, in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                             rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // load stream word transferred this cycle
+  input  logic                                             ld_accept_i,
+  input  logic [1:0]                                       ld_pair_i,
+  input  logic [5:0]                                       ld_tap_i,
+  input  logic [ThpCoefWidth-1:0]                          ld_coef_i,
+  input  logic                                             ld_last_i,
+  output logic                                             ld_error_o,
+
+  // coefficient bus
+  input  cbus_req_t                                        cbus_req_i,
+  output cbus_rsp_t                                        cbus_rsp_o,
+
+  // shadow set and its state per pair
+  output logic [NumPairs-1:0][ThpTaps:1][ThpCoefWidth-1:0] shadow_o,
+  output logic [NumPairs-1:0]                              change_o,
+  output logic [NumPairs-1:0]                              ready_o
+);
+
+  localparam int unsigned TapWidth = 6;
+  localparam int unsigned AgeWidth = $clog2(ThpReadyDelay + 1);
+
+  logic [NumPairs-1:0][ThpTaps:1][ThpCoefWidth-1:0] coef_q;
+  logic [NumPairs-1:0][ThpTaps:1]                   valid_q;
+
+  // ==========================================================================
+  // Load stream checks
+  // ==========================================================================
+
+  logic                       new_set_q;
+  logic [NumPairs-1:0][ThpTaps:1] valid_base;
+  logic                       tap_range;
+  logic                       b1_range;
+  logic                       duplicate;
+  logic                       ld_write;
+
+  // the first word of a set clears every valid bit before its own checks
+  assign valid_base = (ld_accept_i && new_set_q) ? '0 : valid_q;
+
+  assign tap_range = (ld_tap_i >= TapWidth'(1)) && (ld_tap_i <= TapWidth'(ThpTaps));
+  assign b1_range  = (ld_tap_i != TapWidth'(1))
+                  || ($signed(ld_coef_i) > -16'sd16384 && $signed(ld_coef_i) < 16'sd16384);
+  assign duplicate = tap_range && valid_base[ld_pair_i][ld_tap_i];
+
+  assign ld_error_o = ld_accept_i && !(tap_range && b1_range && !duplicate);
+  assign ld_write   = ld_accept_i && tap_range && b1_range && !duplicate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_set_q <= 1'b1;
+    end else if (ld_accept_i) begin
+      new_set_q <= ld_last_i;
+    end
+  end
+
+  // ==========================================================================
+  // Coefficient bus
+  // ==========================================================================
+
+  logic                    bus_hit;
+  logic                    bus_valid_q;
+  logic                    bus_write_q;
+  logic [1:0]              bus_pair_q;
+  logic [TapWidth-1:0]     bus_tap_q;
+  logic [ThpCoefWidth-1:0] bus_data_q;
+  logic                    bus_write;
+  cbus_rsp_t               rsp_q;
+
+  // words p * 0x400 + 0x200 + k, k = 1 .. 48
+  assign bus_hit = cbus_req_i.valid
+                && (cbus_req_i.addr[CbusAddrWidth-1] == 1'b0)
+                && (cbus_req_i.addr[9:6] == CbusThpBase[9:6])
+                && (cbus_req_i.addr[5:0] >= TapWidth'(1))
+                && (cbus_req_i.addr[5:0] <= TapWidth'(ThpTaps));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_valid_q <= 1'b0;
+      bus_write_q <= 1'b0;
+      bus_pair_q  <= '0;
+      bus_tap_q   <= '0;
+      bus_data_q  <= '0;
+    end else begin
+      bus_valid_q <= bus_hit;
+      if (bus_hit) begin
+        bus_write_q <= cbus_req_i.write;
+        bus_pair_q  <= cbus_req_i.addr[11:10];
+        bus_tap_q   <= cbus_req_i.addr[5:0];
+        bus_data_q  <= cbus_req_i.wdata[ThpCoefWidth-1:0];
+      end
+    end
+  end
+
+  assign bus_write = bus_valid_q && bus_write_q;
+
+  // reads see the word before a write that lands in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.hit   <= bus_valid_q;
+      rsp_q.rdata <= (bus_valid_q && !bus_write_q)
+                   ? CbusDataWidth'($signed(coef_q[bus_pair_q][bus_tap_q]))
+                   : '0;
+    end
+  end
+
+  assign cbus_rsp_o = rsp_q;
+
+  logic unused_wdata;
+  assign unused_wdata = ^{cbus_req_i.addr[12:10], cbus_req_i.wdata[CbusDataWidth-1:ThpCoefWidth]};
+
+  // ==========================================================================
+  // Shadow set
+  // ==========================================================================
+
+  // a bus write and a load word on the same tap in one cycle: the bus wins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_q  <= '0;
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_base;
+      if (ld_write) begin
+        coef_q[ld_pair_i][ld_tap_i]  <= ld_coef_i;
+        valid_q[ld_pair_i][ld_tap_i] <= 1'b1;
+      end
+      if (bus_write) begin
+        coef_q[bus_pair_q][bus_tap_q]  <= bus_data_q;
+        valid_q[bus_pair_q][bus_tap_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign shadow_o = coef_q;
+
+  // ==========================================================================
+  // Readiness
+  // ==========================================================================
+
+  logic [NumPairs-1:0][AgeWidth-1:0] age_q;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    assign change_o[p] = (ld_write && ld_pair_i == 2'(p)) || (bus_write && bus_pair_q == 2'(p));
+
+    // clocks since the last change, saturating at the ready delay
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q[p] <= AgeWidth'(ThpReadyDelay);
+      end else if (change_o[p]) begin
+        age_q[p] <= AgeWidth'(1);
+      end else if (age_q[p] != AgeWidth'(ThpReadyDelay)) begin
+        age_q[p] <= age_q[p] + 1'b1;
+      end
+    end
+
+    // a change in this cycle, the clear of a new set included, is seen at once
+    assign ready_o[p] = (&valid_base[p]) && !change_o[p]
+                     && (age_q[p] == AgeWidth'(ThpReadyDelay));
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `DK_ASSERT(ThpLoadWriteInRange,
+             ld_write |-> (ld_tap_i >= TapWidth'(1) && ld_tap_i <= TapWidth'(ThpTaps)),
+             clk_i, rst_ni)
+
+  `DK_ASSERT(ThpBusTapInRange,
+             bus_valid_q |-> (bus_tap_q >= TapWidth'(1) && bus_tap_q <= TapWidth'(ThpTaps)),
+             clk_i, rst_ni)
+
+endmodule

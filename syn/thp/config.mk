@@ -1,0 +1,41 @@
+# ============================================================================
+# config.mk : dk_thp synthesis setup for the stock flow
+# ============================================================================
+
+THP_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+THP_REPO    := $(abspath $(THP_SYN_DIR)/../..)
+
+# top: dk_thp (whole unit), dk_thp_pair (one pair's precoder and output
+# stages) or dk_thp_prep (one pair's preparation engine)
+THP_TOP     ?= dk_thp_pair
+THP_AP      ?= 0
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(THP_TOP)
+export DESIGN_NICKNAME      = $(THP_TOP)_ap$(THP_AP)
+
+export VERILOG_FILES        = $(THP_REPO)/rtl/pkg/dk_pkg.sv \
+                              $(sort $(wildcard $(THP_REPO)/rtl/thp/*.sv))
+export VERILOG_INCLUDE_DIRS = $(THP_REPO)/rtl/pkg
+export SDC_FILE             = $(THP_SYN_DIR)/constraint.sdc
+
+ifeq ($(THP_TOP),dk_thp_pair)
+export VERILOG_TOP_PARAMS   = Lanes $(if $(filter 1,$(THP_AP)),1,2)
+endif
+ifeq ($(THP_TOP),dk_thp)
+export VERILOG_TOP_PARAMS   = ApBuild $(THP_AP)
+endif
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE       =
+
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY      = fake.*
+export MACRO_PLACE_HALO     = 2 2
+
+export CORE_UTILIZATION     = 50
+export PLACE_DENSITY        = 0.60
