@@ -1,0 +1,312 @@
+/* ============================================================================
+ * dk_regs.h : Disko-DSP register and coefficient map for software
+ * ============================================================================ */
+
+#ifndef DK_REGS_H
+#define DK_REGS_H
+
+#include <stdbool.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ============================================================================
+ * Register byte offsets
+ * ============================================================================ */
+
+#define DK_REG_ID                 0x000u
+#define DK_REG_BUILD              0x004u
+#define DK_REG_STATUS             0x008u
+#define DK_REG_CTRL               0x00Cu
+#define DK_REG_COMMIT             0x010u
+#define DK_REG_LOOP_STEP          0x014u
+#define DK_REG_TIM_STEP           0x018u
+#define DK_REG_LOOP_STEP_LIVE     0x01Cu
+#define DK_REG_TIM_STEP_LIVE      0x020u
+#define DK_REG_AGC_TARGET         0x024u
+#define DK_REG_IMP_CFG            0x028u
+#define DK_REG_TIM_LIMIT          0x02Cu
+#define DK_REG_MSE_TARGET         0x030u
+#define DK_REG_COEF_ADDR          0x040u
+#define DK_REG_COEF_WDATA         0x044u
+#define DK_REG_COEF_RDATA         0x048u
+#define DK_REG_COEF_CMD           0x04Cu
+#define DK_REG_IRQ_STATUS         0x050u
+#define DK_REG_IRQ_ENABLE         0x054u
+#define DK_REG_UNDERRUN_CNT       0x060u
+#define DK_REG_LOAD_ERR_CNT       0x064u
+#define DK_REG_TIM_SAT_CNT        0x068u
+
+/* pair register block */
+#define DK_NUM_PAIRS              4u
+#define DK_REG_PAIR_BASE          0x100u
+#define DK_REG_PAIR_STRIDE        0x040u
+
+#define DK_PAIR_SAT_COND          0x00u
+#define DK_PAIR_SAT_ECHO          0x04u
+#define DK_PAIR_SAT_NEXT          0x08u
+#define DK_PAIR_SAT_FFE           0x0Cu
+#define DK_PAIR_CLIP_CNT          0x10u
+#define DK_PAIR_IMP_CNT           0x14u
+#define DK_PAIR_ADC_MISS_CNT      0x18u
+#define DK_PAIR_ADC_OFF_CNT       0x1Cu
+#define DK_PAIR_TLOSS_CNT         0x20u
+#define DK_PAIR_MSE               0x24u
+#define DK_PAIR_SNR_MARGIN        0x28u
+#define DK_PAIR_PHASE             0x2Cu
+
+#define DK_REG_PAIR(p, reg)       (DK_REG_PAIR_BASE + DK_REG_PAIR_STRIDE * (uint32_t)(p) + (uint32_t)(reg))
+
+static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
+{
+    return DK_REG_PAIR_BASE + DK_REG_PAIR_STRIDE * (uint32_t)pair + reg;
+}
+
+/* ============================================================================
+ * Reset values
+ * ============================================================================ */
+
+#define DK_ID_VALUE               0x444B0100u
+#define DK_BUILD_FULL_VALUE       0x01004000u
+#define DK_BUILD_AP_VALUE         0x00802001u
+
+#define DK_RST_STATUS             0x00000000u
+#define DK_RST_CTRL               0x00000000u
+#define DK_RST_LOOP_STEP          0x000A1008u
+#define DK_RST_TIM_STEP           0x000E140Cu
+#define DK_RST_LOOP_STEP_LIVE     0x000A1008u
+#define DK_RST_TIM_STEP_LIVE      0x000E140Cu
+#define DK_RST_AGC_TARGET         0x00000640u
+#define DK_RST_IMP_CFG            0x00400000u
+#define DK_RST_TIM_LIMIT          0x00000002u
+#define DK_RST_MSE_TARGET         0x00000D9Au
+#define DK_RST_COEF_ADDR          0x00000000u
+#define DK_RST_COEF_WDATA         0x00000000u
+#define DK_RST_COEF_RDATA         0x00000000u
+#define DK_RST_IRQ_STATUS         0x00000000u
+#define DK_RST_IRQ_ENABLE         0x00000000u
+#define DK_RST_COUNTER            0x00000000u
+#define DK_RST_PAIR_MSE           0x00000000u
+#define DK_RST_PAIR_SNR_MARGIN    0x00000D9Au
+#define DK_RST_PAIR_PHASE         0x00000000u
+
+/* ============================================================================
+ * Fields
+ * ============================================================================ */
+
+/* BUILD */
+#define DK_BUILD_AP_SHIFT         0u
+#define DK_BUILD_AP_MASK          0x00000001u
+#define DK_BUILD_NEXT_TAPS_SHIFT  8u
+#define DK_BUILD_NEXT_TAPS_MASK   0x0000FF00u
+#define DK_BUILD_ECHO_TAPS_SHIFT  16u
+#define DK_BUILD_ECHO_TAPS_MASK   0xFFFF0000u
+
+/* STATUS */
+#define DK_STATUS_RATE_SHIFT      0u
+#define DK_STATUS_RATE_MASK       0x00000003u
+#define DK_STATUS_MODE_SHIFT      2u
+#define DK_STATUS_MODE_MASK       0x0000000Cu
+#define DK_STATUS_THP_READY_SHIFT 4u
+#define DK_STATUS_THP_READY_MASK  0x000000F0u
+#define DK_STATUS_FULL_RETRAIN_SHIFT 8u
+#define DK_STATUS_FULL_RETRAIN_MASK  0x00000100u
+
+/* rate and mode codes, as in STATUS and on the link control ports */
+#define DK_RATE_10G               0u
+#define DK_RATE_5G                1u
+#define DK_RATE_2G5               2u
+#define DK_RATE_NONE              3u
+
+#define DK_MODE_OFF               0u
+#define DK_MODE_QUIET             1u
+#define DK_MODE_TRAIN             2u
+#define DK_MODE_DATA              3u
+
+/* CTRL */
+#define DK_CTRL_AGC_EN            0x00000001u
+#define DK_CTRL_DC_EN             0x00000002u
+#define DK_CTRL_BLW_EN            0x00000004u
+#define DK_CTRL_TIM_EN            0x00000008u
+#define DK_CTRL_MASK              0x0000000Fu
+
+/* COMMIT */
+#define DK_COMMIT_GO              0x00000001u
+
+/* LOOP_STEP and LOOP_STEP_LIVE */
+#define DK_LOOP_STEP_AGC_SHIFT_SHIFT  0u
+#define DK_LOOP_STEP_AGC_SHIFT_MASK   0x0000000Fu
+#define DK_LOOP_STEP_DC_SHIFT_SHIFT   8u
+#define DK_LOOP_STEP_DC_SHIFT_MASK    0x00001F00u
+#define DK_LOOP_STEP_BLW_SHIFT_SHIFT  16u
+#define DK_LOOP_STEP_BLW_SHIFT_MASK   0x000F0000u
+#define DK_LOOP_STEP_MASK             0x000F1F0Fu
+
+/* TIM_STEP and TIM_STEP_LIVE */
+#define DK_TIM_STEP_KP_SHIFT_SHIFT    0u
+#define DK_TIM_STEP_KP_SHIFT_MASK     0x0000001Fu
+#define DK_TIM_STEP_KI_SHIFT_SHIFT    8u
+#define DK_TIM_STEP_KI_SHIFT_MASK     0x00001F00u
+#define DK_TIM_STEP_KO_SHIFT_SHIFT    16u
+#define DK_TIM_STEP_KO_SHIFT_MASK     0x001F0000u
+#define DK_TIM_STEP_MASK              0x001F1F1Fu
+
+/* AGC_TARGET */
+#define DK_AGC_TARGET_SHIFT       0u
+#define DK_AGC_TARGET_MASK        0x0000FFFFu
+
+/* IMP_CFG */
+#define DK_IMP_CFG_THRESH_SHIFT   0u
+#define DK_IMP_CFG_THRESH_MASK    0x000003FFu
+#define DK_IMP_CFG_HOLD_SHIFT     16u
+#define DK_IMP_CFG_HOLD_MASK      0xFFFF0000u
+
+/* TIM_LIMIT, in symbols, values above 4 act as 4 */
+#define DK_TIM_LIMIT_SHIFT        0u
+#define DK_TIM_LIMIT_MASK         0x00000007u
+#define DK_TIM_LIMIT_MAX          4u
+
+/* MSE_TARGET, pair MSE and SNR_MARGIN (two's complement in 24 bits) */
+#define DK_MSE_SHIFT              0u
+#define DK_MSE_MASK               0x00FFFFFFu
+#define DK_MSE_FRAC_BITS          14u
+
+/* COEF_ADDR */
+#define DK_COEF_ADDR_WORD_SHIFT   0u
+#define DK_COEF_ADDR_WORD_MASK    0x00001FFFu
+#define DK_COEF_ADDR_AUTOINC      0x80000000u
+
+/* COEF_CMD */
+#define DK_COEF_CMD_READ          0x00000001u
+
+/* counters */
+#define DK_COUNTER_MASK           0x0000FFFFu
+#define DK_COUNTER_MAX            0xFFFFu
+
+/* PHASE */
+#define DK_PHASE_SHIFT            0u
+#define DK_PHASE_MASK             0x000003FFu
+
+/* ============================================================================
+ * Interrupt status and enable bits
+ * ============================================================================ */
+
+#define DK_IRQ_ADC_MISSING        0x00000001u
+#define DK_IRQ_ADC_OFFSTROBE      0x00000002u
+#define DK_IRQ_UNDERRUN           0x00000004u
+#define DK_IRQ_LOAD_ERROR         0x00000008u
+#define DK_IRQ_THP_INCOMPLETE     0x00000010u
+#define DK_IRQ_RATE_REFUSED       0x00000020u
+#define DK_IRQ_TIMING_LOSS        0x00000040u
+#define DK_IRQ_SATURATION         0x00000080u
+#define DK_IRQ_MASK               0x000000FFu
+
+/* ============================================================================
+ * Coefficient bus word addresses
+ * ============================================================================ */
+
+#define DK_CBUS_ADDR_MASK         0x1FFFu
+#define DK_CBUS_PAIR_STRIDE       0x400u
+#define DK_CBUS_ECHO_BASE         0x000u
+#define DK_CBUS_NEXT_BASE         0x100u
+#define DK_CBUS_NEXT_STRIDE       0x040u
+#define DK_CBUS_FFE_BASE          0x1C0u
+#define DK_CBUS_THP_BASE          0x200u
+#define DK_CBUS_AGC_GAIN          0x240u
+#define DK_CBUS_DC_ACC            0x241u
+#define DK_CBUS_BLW_ACC           0x242u
+#define DK_CBUS_TIM_OFFSET        0x250u
+#define DK_CBUS_TIM_PHASE         0x1000u
+#define DK_CBUS_TIM_INTEG         0x1001u
+
+/* tap counts per build */
+#define DK_ECHO_TAPS_FULL         256u
+#define DK_ECHO_TAPS_AP           128u
+#define DK_NEXT_TAPS_FULL         64u
+#define DK_NEXT_TAPS_AP           32u
+#define DK_NEXT_CANCELLERS        3u
+#define DK_FFE_TAPS               24u
+#define DK_THP_TAPS               48u
+
+/* stored word widths, sign-extended on reads (AGC gain zero-extended) */
+#define DK_CBUS_ECHO_BITS         24u
+#define DK_CBUS_NEXT_BITS         24u
+#define DK_CBUS_FFE_BITS          28u
+#define DK_CBUS_THP_BITS          16u
+#define DK_CBUS_AGC_GAIN_BITS     24u
+#define DK_CBUS_DC_ACC_BITS       24u
+#define DK_CBUS_BLW_ACC_BITS      24u
+#define DK_CBUS_TIM_BITS          32u
+
+#define DK_CBUS_PAIR(p)           (DK_CBUS_PAIR_STRIDE * (uint32_t)(p))
+#define DK_CBUS_ECHO(p, k)        (DK_CBUS_PAIR(p) + DK_CBUS_ECHO_BASE + (uint32_t)(k))
+#define DK_CBUS_NEXT(p, j, k)     (DK_CBUS_PAIR(p) + DK_CBUS_NEXT_BASE + DK_CBUS_NEXT_STRIDE * (uint32_t)(j) + (uint32_t)(k))
+#define DK_CBUS_FFE(p, k)         (DK_CBUS_PAIR(p) + DK_CBUS_FFE_BASE + (uint32_t)(k))
+#define DK_CBUS_THP(p, k)         (DK_CBUS_PAIR(p) + DK_CBUS_THP_BASE + (uint32_t)(k))
+#define DK_CBUS_AGC(p)            (DK_CBUS_PAIR(p) + DK_CBUS_AGC_GAIN)
+#define DK_CBUS_DC(p)             (DK_CBUS_PAIR(p) + DK_CBUS_DC_ACC)
+#define DK_CBUS_BLW(p)            (DK_CBUS_PAIR(p) + DK_CBUS_BLW_ACC)
+#define DK_CBUS_OFFSET(p)         (DK_CBUS_PAIR(p) + DK_CBUS_TIM_OFFSET)
+
+static inline uint32_t dk_cbus_echo(unsigned pair, unsigned tap)
+{
+    return DK_CBUS_ECHO(pair, tap);
+}
+
+static inline uint32_t dk_cbus_next(unsigned pair, unsigned canceller, unsigned tap)
+{
+    return DK_CBUS_NEXT(pair, canceller, tap);
+}
+
+static inline uint32_t dk_cbus_ffe(unsigned pair, unsigned tap)
+{
+    return DK_CBUS_FFE(pair, tap);
+}
+
+/* precoder taps are numbered 1 to 48 */
+static inline uint32_t dk_cbus_thp(unsigned pair, unsigned tap)
+{
+    return DK_CBUS_THP(pair, tap);
+}
+
+static inline uint32_t dk_cbus_tim_offset(unsigned pair)
+{
+    return DK_CBUS_OFFSET(pair);
+}
+
+/* true when a holder of the given build owns the word address */
+static inline bool dk_cbus_mapped(uint32_t addr, bool ap_build)
+{
+    uint32_t offset = addr & 0x3FFu;
+    uint32_t echo_taps = ap_build ? DK_ECHO_TAPS_AP : DK_ECHO_TAPS_FULL;
+    uint32_t next_taps = ap_build ? DK_NEXT_TAPS_AP : DK_NEXT_TAPS_FULL;
+
+    if (addr > DK_CBUS_ADDR_MASK) {
+        return false;
+    }
+    if (addr >= DK_CBUS_TIM_PHASE) {
+        return addr == DK_CBUS_TIM_PHASE || addr == DK_CBUS_TIM_INTEG;
+    }
+    if (offset < DK_CBUS_NEXT_BASE) {
+        return offset < echo_taps;
+    }
+    if (offset < DK_CBUS_FFE_BASE) {
+        return ((offset - DK_CBUS_NEXT_BASE) % DK_CBUS_NEXT_STRIDE) < next_taps;
+    }
+    if (offset < DK_CBUS_FFE_BASE + DK_FFE_TAPS) {
+        return true;
+    }
+    if (offset > DK_CBUS_THP_BASE && offset <= DK_CBUS_THP_BASE + DK_THP_TAPS) {
+        return true;
+    }
+    return offset == DK_CBUS_AGC_GAIN || offset == DK_CBUS_DC_ACC ||
+           offset == DK_CBUS_BLW_ACC || offset == DK_CBUS_TIM_OFFSET;
+}
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* DK_REGS_H */

@@ -1,0 +1,515 @@
+// ============================================================================
+// dk_regs.sv : APB4 register file, statistics and interrupts
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_regs
+  import dk_pkg::*;
+#(
+  parameter bit ApBuild = 1'b0
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  ctrl_t                               ctrl_i,
+
+  // APB4
+  input  logic                                psel_i,
+  input  logic                                penable_i,
+  input  logic                                pwrite_i,
+  input  logic [11:0]                         paddr_i,
+  input  logic [31:0]                         pwdata_i,
+  input  logic [3:0]                          pstrb_i,
+  input  logic [2:0]                          pprot_i,
+  output logic [31:0]                         prdata_o,
+  output logic                                pready_o,
+  output logic                                pslverr_o,
+
+  // configuration and coefficient bus
+  output cfg_t                                cfg_o,
+  output cbus_req_t                           cbus_req_o,
+  input  cbus_rsp_t [CbusHolders-1:0]         cbus_rsp_i,
+
+  // events
+  input  cond_evt_t [NumPairs-1:0]            cond_evt_i,
+  input  logic [NumPairs-1:0]                 echo_sat_i,
+  input  logic [NumPairs-1:0]                 next_sat_i,
+  input  logic [NumPairs-1:0]                 ffe_sat_i,
+  input  tx_evt_t                             tx_evt_i,
+  input  logic                                rate_refused_i,
+  input  logic [NumPairs-1:0]                 tloss_evt_i,
+  input  logic                                tim_sat_i,
+
+  // status
+  input  logic [NumPairs-1:0]                 thp_ready_i,
+  input  logic                                full_retrain_i,
+  input  logic [NumPairs-1:0][MseWidth-1:0]   mse_i,
+  input  logic [NumPairs-1:0][MseWidth-1:0]   margin_i,
+  input  logic [NumPairs-1:0][PhaseWidth-1:0] phase_i,
+  output logic                                irq_o
+);
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam logic [11:0] AddrId           = 12'h000;
+  localparam logic [11:0] AddrBuild        = 12'h004;
+  localparam logic [11:0] AddrStatus       = 12'h008;
+  localparam logic [11:0] AddrCtrl         = 12'h00C;
+  localparam logic [11:0] AddrCommit       = 12'h010;
+  localparam logic [11:0] AddrLoopStep     = 12'h014;
+  localparam logic [11:0] AddrTimStep      = 12'h018;
+  localparam logic [11:0] AddrLoopStepLive = 12'h01C;
+  localparam logic [11:0] AddrTimStepLive  = 12'h020;
+  localparam logic [11:0] AddrAgcTarget    = 12'h024;
+  localparam logic [11:0] AddrImpCfg       = 12'h028;
+  localparam logic [11:0] AddrTimLimit     = 12'h02C;
+  localparam logic [11:0] AddrMseTarget    = 12'h030;
+  localparam logic [11:0] AddrCoefAddr     = 12'h040;
+  localparam logic [11:0] AddrCoefWdata    = 12'h044;
+  localparam logic [11:0] AddrCoefRdata    = 12'h048;
+  localparam logic [11:0] AddrCoefCmd      = 12'h04C;
+  localparam logic [11:0] AddrIrqStatus    = 12'h050;
+  localparam logic [11:0] AddrIrqEnable    = 12'h054;
+  localparam logic [11:0] AddrUnderrunCnt  = 12'h060;
+  localparam logic [11:0] AddrLoadErrCnt   = 12'h064;
+  localparam logic [11:0] AddrTimSatCnt    = 12'h068;
+
+  localparam logic [11:0] AddrPairBase     = 12'h100;
+  localparam logic [11:0] AddrPairEnd      = 12'h200;
+
+  // pair registers, word index inside the pair block
+  typedef enum logic [3:0] {
+    PairSatCond    = 4'd0,
+    PairSatEcho    = 4'd1,
+    PairSatNext    = 4'd2,
+    PairSatFfe     = 4'd3,
+    PairClipCnt    = 4'd4,
+    PairImpCnt     = 4'd5,
+    PairAdcMissCnt = 4'd6,
+    PairAdcOffCnt  = 4'd7,
+    PairTlossCnt   = 4'd8,
+    PairMse        = 4'd9,
+    PairSnrMargin  = 4'd10,
+    PairPhase      = 4'd11
+  } pair_reg_e;
+
+  localparam int unsigned PairCounters = 9;
+  localparam int unsigned CountWidth   = 16;
+
+  localparam logic [31:0] IdValue         = 32'h444B_0100;
+  localparam logic [31:0] BuildValue      = {16'(echo_taps_of(ApBuild)),
+                                             8'(next_taps_of(ApBuild)),
+                                             7'd0,
+                                             ApBuild};
+  localparam logic [31:0] LoopStepReset   = 32'h000A_1008;
+  localparam logic [31:0] TimStepReset    = 32'h000E_140C;
+  localparam logic [31:0] AgcTargetReset  = 32'h0000_0640;
+  localparam logic [31:0] ImpCfgReset     = 32'h0040_0000;
+  localparam logic [31:0] TimLimitReset   = 32'h0000_0002;
+  localparam logic [31:0] MseTargetReset  = 32'h0000_0D9A;
+
+  localparam logic [31:0] CtrlMask        = 32'h0000_000F;
+  localparam logic [31:0] LoopStepMask    = 32'h000F_1F0F;
+  localparam logic [31:0] TimStepMask     = 32'h001F_1F1F;
+  localparam logic [31:0] AgcTargetMask   = 32'h0000_FFFF;
+  localparam logic [31:0] ImpCfgMask      = 32'hFFFF_03FF;
+  localparam logic [31:0] TimLimitMask    = 32'h0000_0007;
+  localparam logic [31:0] MseTargetMask   = 32'h00FF_FFFF;
+  localparam logic [31:0] IrqMask         = 32'h0000_00FF;
+
+  // interrupt status bits
+  localparam int unsigned IrqAdcMissing    = 0;
+  localparam int unsigned IrqAdcOffstrobe  = 1;
+  localparam int unsigned IrqUnderrun      = 2;
+  localparam int unsigned IrqLoadError     = 3;
+  localparam int unsigned IrqThpIncomplete = 4;
+  localparam int unsigned IrqRateRefused   = 5;
+  localparam int unsigned IrqTimingLoss    = 6;
+  localparam int unsigned IrqSaturation    = 7;
+  localparam int unsigned IrqBits          = 8;
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  logic [11:0]  addr;
+  logic         in_pair;
+  logic [1:0]   pair_index;
+  pair_reg_e    pair_reg;
+  logic         mapped;
+  logic         read_only;
+
+  assign addr       = {paddr_i[11:2], 2'b00};
+  assign in_pair    = (addr >= AddrPairBase) && (addr < AddrPairEnd);
+  assign pair_index = addr[7:6];
+  assign pair_reg   = pair_reg_e'(addr[5:2]);
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    if (in_pair) begin
+      mapped    = addr[5:2] <= PairPhase;
+      read_only = addr[5:2] >= PairMse;
+    end else begin
+      case (addr)
+        AddrId, AddrBuild, AddrStatus, AddrLoopStepLive, AddrTimStepLive, AddrCoefRdata: begin
+          read_only = 1'b1;
+        end
+        AddrCtrl, AddrCommit, AddrLoopStep, AddrTimStep, AddrAgcTarget, AddrImpCfg,
+        AddrTimLimit, AddrMseTarget, AddrCoefAddr, AddrCoefWdata, AddrCoefCmd,
+        AddrIrqStatus, AddrIrqEnable, AddrUnderrunCnt, AddrLoadErrCnt, AddrTimSatCnt: begin
+          read_only = 1'b0;
+        end
+        default: begin
+          mapped = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // APB handshake
+  // ==========================================================================
+
+  // A transfer cycle is a setup cycle or an access cycle still waiting. The
+  // outcome for the next cycle is decided in it and registered. An access
+  // phase without a setup cycle out of reset is never answered, so a transfer
+  // begun before the first cycle out of reset is not taken.
+  logic        xfer;
+  logic        setup;
+  logic        busy_q;
+  logic        done;
+  logic        write;
+  logic        wait_access;
+  logic        error;
+  logic        coef_wait;
+  logic        coef_error;
+  logic [31:0] read_value;
+
+  logic        pready_q;
+  logic        pslverr_q;
+  logic [31:0] prdata_q;
+
+  assign setup = psel_i && !penable_i;
+  assign xfer  = setup || (psel_i && penable_i && busy_q && !pready_q);
+  assign done  = psel_i && penable_i && pready_q;
+  assign write = done && pwrite_i && !pslverr_q;
+
+  assign wait_access = mapped && coef_wait;
+  assign error       = !mapped || (pwrite_i && read_only) || coef_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= 1'b0;
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      busy_q    <= setup || (busy_q && psel_i && !done);
+      pready_q  <= xfer && !wait_access;
+      pslverr_q <= xfer && !wait_access && error;
+      prdata_q  <= (xfer && !wait_access && !error && !pwrite_i) ? read_value : '0;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
+
+  function automatic logic [31:0] merge(input logic [31:0] value, input logic [31:0] mask);
+    logic [31:0] byte_mask;
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[8*b +: 8] = {8{pstrb_i[b]}};
+    end
+    return ((value & ~byte_mask) | (pwdata_i & byte_mask)) & mask;
+  endfunction
+
+  // ==========================================================================
+  // Coefficient window
+  // ==========================================================================
+
+  logic [31:0] coef_addr;
+  logic [31:0] coef_wdata;
+  logic [31:0] coef_rdata;
+  logic        commit;
+
+  dk_coef_window #(
+    .ApBuild (ApBuild)
+  ) u_coef (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .strobe_i     (ctrl_i.strobe),
+    .xfer_i       (xfer && mapped),
+    .done_i       (done),
+    .error_i      (pslverr_q),
+    .write_i      (pwrite_i),
+    .sel_addr_i   (addr == AddrCoefAddr),
+    .sel_wdata_i  (addr == AddrCoefWdata),
+    .sel_cmd_i    (addr == AddrCoefCmd),
+    .sel_commit_i (addr == AddrCommit),
+    .wdata_i      (pwdata_i),
+    .strb_i       (pstrb_i),
+    .wait_o       (coef_wait),
+    .error_o      (coef_error),
+    .coef_addr_o  (coef_addr),
+    .coef_wdata_o (coef_wdata),
+    .coef_rdata_o (coef_rdata),
+    .commit_o     (commit),
+    .cbus_req_o   (cbus_req_o),
+    .cbus_rsp_i   (cbus_rsp_i)
+  );
+
+  // ==========================================================================
+  // Control registers
+  // ==========================================================================
+
+  logic [31:0] ctrl_q;
+  logic [31:0] loop_step_q;
+  logic [31:0] tim_step_q;
+  logic [31:0] loop_live_q;
+  logic [31:0] tim_live_q;
+  logic [31:0] agc_target_q;
+  logic [31:0] imp_cfg_q;
+  logic [31:0] tim_limit_q;
+  logic [31:0] mse_target_q;
+  logic [31:0] irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q       <= '0;
+      loop_step_q  <= LoopStepReset;
+      tim_step_q   <= TimStepReset;
+      loop_live_q  <= LoopStepReset;
+      tim_live_q   <= TimStepReset;
+      agc_target_q <= AgcTargetReset;
+      imp_cfg_q    <= ImpCfgReset;
+      tim_limit_q  <= TimLimitReset;
+      mse_target_q <= MseTargetReset;
+      irq_enable_q <= '0;
+    end else begin
+      if (commit) begin
+        loop_live_q <= loop_step_q;
+        tim_live_q  <= tim_step_q;
+      end
+      if (write) begin
+        case (addr)
+          AddrCtrl:      ctrl_q       <= merge(ctrl_q, CtrlMask);
+          AddrLoopStep:  loop_step_q  <= merge(loop_step_q, LoopStepMask);
+          AddrTimStep:   tim_step_q   <= merge(tim_step_q, TimStepMask);
+          AddrAgcTarget: agc_target_q <= merge(agc_target_q, AgcTargetMask);
+          AddrImpCfg:    imp_cfg_q    <= merge(imp_cfg_q, ImpCfgMask);
+          AddrTimLimit:  tim_limit_q  <= merge(tim_limit_q, TimLimitMask);
+          AddrMseTarget: mse_target_q <= merge(mse_target_q, MseTargetMask);
+          AddrIrqEnable: irq_enable_q <= merge(irq_enable_q, IrqMask);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_o              = '0;
+    cfg_o.agc_en       = ctrl_q[0];
+    cfg_o.dc_en        = ctrl_q[1];
+    cfg_o.blw_en       = ctrl_q[2];
+    cfg_o.tim_en       = ctrl_q[3];
+    cfg_o.agc_shift    = loop_live_q[3:0];
+    cfg_o.dc_shift     = loop_live_q[12:8];
+    cfg_o.blw_shift    = loop_live_q[19:16];
+    cfg_o.agc_target   = agc_target_q[15:0];
+    cfg_o.imp_thresh   = imp_cfg_q[9:0];
+    cfg_o.imp_hold     = imp_cfg_q[31:16];
+    cfg_o.tim_kp_shift = tim_live_q[4:0];
+    cfg_o.tim_ki_shift = tim_live_q[12:8];
+    cfg_o.tim_ko_shift = tim_live_q[20:16];
+    cfg_o.tim_limit    = tim_limit_q[2:0];
+    cfg_o.mse_target   = mse_target_q[23:0];
+  end
+
+  // ==========================================================================
+  // Interrupts
+  // ==========================================================================
+
+  logic [IrqBits-1:0]  irq_event;
+  logic [IrqBits-1:0]  irq_clear;
+  logic [IrqBits-1:0]  irq_status_q;
+  logic                irq_q;
+  logic [NumPairs-1:0] pair_sat;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      pair_sat[p] = cond_evt_i[p].sat || echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p];
+    end
+    irq_event = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      irq_event[IrqAdcMissing]   |= cond_evt_i[p].adc_missing;
+      irq_event[IrqAdcOffstrobe] |= cond_evt_i[p].adc_offstrobe;
+    end
+    irq_event[IrqUnderrun]      = tx_evt_i.underrun;
+    irq_event[IrqLoadError]     = tx_evt_i.load_error;
+    irq_event[IrqThpIncomplete] = tx_evt_i.incomplete;
+    irq_event[IrqRateRefused]   = rate_refused_i;
+    irq_event[IrqTimingLoss]    = |tloss_evt_i;
+    irq_event[IrqSaturation]    = |pair_sat || tim_sat_i;
+  end
+
+  assign irq_clear = (write && (addr == AddrIrqStatus) && pstrb_i[0]) ? pwdata_i[IrqBits-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq_q        <= |(irq_status_q & irq_enable_q[IrqBits-1:0]);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ==========================================================================
+  // Statistics counters
+  // ==========================================================================
+
+  logic                  clear;
+  logic [CountWidth-1:0] underrun_count;
+  logic [CountWidth-1:0] load_error_count;
+  logic [CountWidth-1:0] tim_sat_count;
+  logic [NumPairs-1:0][PairCounters-1:0][CountWidth-1:0] pair_count;
+
+  assign clear = write && pstrb_i[0];
+
+  dk_counter #(
+    .Width (CountWidth)
+  ) u_underrun_count (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .clear_i (clear && (addr == AddrUnderrunCnt)),
+    .event_i (tx_evt_i.underrun),
+    .count_o (underrun_count)
+  );
+
+  dk_counter #(
+    .Width (CountWidth)
+  ) u_load_error_count (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .clear_i (clear && (addr == AddrLoadErrCnt)),
+    .event_i (tx_evt_i.load_error),
+    .count_o (load_error_count)
+  );
+
+  dk_counter #(
+    .Width (CountWidth)
+  ) u_tim_sat_count (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .clear_i (clear && (addr == AddrTimSatCnt)),
+    .event_i (tim_sat_i),
+    .count_o (tim_sat_count)
+  );
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    logic [PairCounters-1:0] pair_event;
+
+    assign pair_event[PairSatCond]    = cond_evt_i[p].sat;
+    assign pair_event[PairSatEcho]    = echo_sat_i[p];
+    assign pair_event[PairSatNext]    = next_sat_i[p];
+    assign pair_event[PairSatFfe]     = ffe_sat_i[p];
+    assign pair_event[PairClipCnt]    = cond_evt_i[p].clip;
+    assign pair_event[PairImpCnt]     = cond_evt_i[p].impulse;
+    assign pair_event[PairAdcMissCnt] = cond_evt_i[p].adc_missing;
+    assign pair_event[PairAdcOffCnt]  = cond_evt_i[p].adc_offstrobe;
+    assign pair_event[PairTlossCnt]   = tloss_evt_i[p];
+
+    for (genvar c = 0; c < PairCounters; c++) begin : g_count
+      dk_counter #(
+        .Width (CountWidth)
+      ) u_count (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .clear_i (clear && in_pair && (pair_index == 2'(p)) && (addr[5:2] == 4'(c))),
+        .event_i (pair_event[c]),
+        .count_o (pair_count[p][c])
+      );
+    end : g_count
+  end : g_pair
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  logic [31:0] status;
+
+  assign status = {23'd0, full_retrain_i, thp_ready_i, ctrl_i.mode, ctrl_i.rate};
+
+  always_comb begin
+    read_value = '0;
+    if (in_pair) begin
+      case (pair_reg)
+        PairMse:       read_value = 32'(mse_i[pair_index]);
+        PairSnrMargin: read_value = 32'(margin_i[pair_index]);
+        PairPhase:     read_value = 32'(phase_i[pair_index]);
+        default: begin
+          if (addr[5:2] < 4'(PairCounters)) begin
+            read_value = 32'(pair_count[pair_index][addr[5:2]]);
+          end
+        end
+      endcase
+    end else begin
+      case (addr)
+        AddrId:           read_value = IdValue;
+        AddrBuild:        read_value = BuildValue;
+        AddrStatus:       read_value = status;
+        AddrCtrl:         read_value = ctrl_q;
+        AddrLoopStep:     read_value = loop_step_q;
+        AddrTimStep:      read_value = tim_step_q;
+        AddrLoopStepLive: read_value = loop_live_q;
+        AddrTimStepLive:  read_value = tim_live_q;
+        AddrAgcTarget:    read_value = agc_target_q;
+        AddrImpCfg:       read_value = imp_cfg_q;
+        AddrTimLimit:     read_value = tim_limit_q;
+        AddrMseTarget:    read_value = mse_target_q;
+        AddrCoefAddr:     read_value = coef_addr;
+        AddrCoefWdata:    read_value = coef_wdata;
+        AddrCoefRdata:    read_value = coef_rdata;
+        AddrIrqStatus:    read_value = 32'(irq_status_q);
+        AddrIrqEnable:    read_value = irq_enable_q;
+        AddrUnderrunCnt:  read_value = 32'(underrun_count);
+        AddrLoadErrCnt:   read_value = 32'(load_error_count);
+        AddrTimSatCnt:    read_value = 32'(tim_sat_count);
+        default:          read_value = '0;
+      endcase
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, ctrl_i.flush};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The assertion macros sample the reset as data in disable iff.
+  /* verilator lint_off SYNCASYNCNET */
+
+`ifndef SYNTHESIS
+  // APB4 master behaviour that the slave relies on
+  m_setup_to_access : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    (psel_i && !penable_i) |=> (psel_i && penable_i));
+  m_enable_with_select : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    penable_i |-> psel_i);
+  m_stable_in_transfer : assume property (@(posedge clk_i) disable iff (!rst_ni)
+    (psel_i && !(penable_i && pready_o)) |=> $stable({paddr_i, pwrite_i, pwdata_i, pstrb_i}));
+`endif
+
+  `DK_ASSERT(a_ready_in_access, pready_o |-> (psel_i && penable_i), clk_i, rst_ni)
+  `DK_ASSERT(a_error_with_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `DK_ASSERT(a_rdata_with_ready, (prdata_o != '0) |-> pready_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,523 @@
+// ============================================================================
+// dk_timing.sv : timing recovery, phase words and symbol strobe
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_timing
+  import dk_pkg::*;
+#(
+  parameter  bit          ApBuild = 1'b0,
+  localparam int unsigned Lanes   = lanes_of(ApBuild)
+) (
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  rate_e                                              rate_i,
+  input  mode_e                                              mode_i,
+  input  logic                                               master_i,
+  input  cfg_t                                               cfg_i,
+  input  logic                                               hold_i,
+  output ctrl_t                                              ctrl_o,
+  output logic                                               rate_refused_o,
+  input  logic [NumPairs-1:0]                                slc_valid_i,
+  input  mode_e [NumPairs-1:0]                               slc_mode_i,
+  input  flags_t [NumPairs-1:0]                              slc_flags_i,
+  input  logic [NumPairs-1:0][Lanes-1:0][UnfoldWidth-1:0]    tim_y_i,
+  input  logic [NumPairs-1:0][Lanes-1:0][UnfoldDecWidth-1:0] tim_d_i,
+  output logic [NumPairs-1:0][PhaseWidth-1:0]                phase_o,
+  output logic [NumPairs-1:0]                                tloss_evt_o,
+  output logic                                               tim_sat_evt_o,
+  input  cbus_req_t                                          cbus_req_i,
+  output cbus_rsp_t                                          cbus_rsp_o
+);
+
+  localparam int unsigned ZWidth    = UnfoldWidth + UnfoldDecWidth + 1;
+  localparam int unsigned ZpWidth   = ZWidth + 1;
+  localparam int unsigned SumWidth  = ZpWidth + 2;
+  localparam int unsigned AccWidth  = TimAccWidth;
+  localparam int unsigned ExtWidth  = SumWidth + 2;
+  localparam int unsigned CodeWidth = AccWidth + 1 - 12;
+  localparam int unsigned PhaseLsb  = 12;
+  localparam int unsigned MaxLimit  = 4;
+  localparam int unsigned LowWidth  = PhaseLsb + PhaseWidth;
+
+  localparam logic signed [AccWidth-1:0] AccMax = {1'b0, {(AccWidth-1){1'b1}}};
+  localparam logic signed [AccWidth-1:0] AccMin = {1'b1, {(AccWidth-1){1'b0}}};
+
+  ctrl_t ctrl;
+  logic  flush;
+
+  // ==========================================================================
+  // Strobe and rate
+  // ==========================================================================
+
+  dk_strobe #(
+    .ApBuild (ApBuild)
+  ) u_strobe (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rate_i         (rate_i),
+    .mode_i         (mode_i),
+    .ctrl_o         (ctrl),
+    .rate_refused_o (rate_refused_o)
+  );
+
+  assign ctrl_o = ctrl;
+  assign flush  = ctrl.flush;
+
+  // ==========================================================================
+  // Detectors, cycle c_adc + 20
+  // ==========================================================================
+
+  logic [NumPairs-1:0]                               det_valid;
+  logic [NumPairs-1:0]                               det_active;
+  logic [NumPairs-1:0]                               det_frozen;
+  logic signed [NumPairs-1:0][Lanes-1:0][ZWidth-1:0] det_z;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_det
+    dk_mm_detector #(
+      .ApBuild (ApBuild)
+    ) u_det (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush),
+      .valid_i  (slc_valid_i[p]),
+      .mode_i   (slc_mode_i[p]),
+      .flags_i  (slc_flags_i[p]),
+      .y_i      (tim_y_i[p]),
+      .d_i      (tim_d_i[p]),
+      .valid_o  (det_valid[p]),
+      .active_o (det_active[p]),
+      .frozen_o (det_frozen[p]),
+      .z_o      (det_z[p])
+    );
+  end : g_det
+
+  // ==========================================================================
+  // Pair errors and error sum, cycle c_adc + 21
+  // ==========================================================================
+
+  logic signed [NumPairs-1:0][ZpWidth-1:0] pair_err;
+  logic signed [SumWidth-1:0]              err_sum;
+  logic [2:0]                              unfrozen_count;
+
+  always_comb begin
+    err_sum        = '0;
+    unfrozen_count = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      pair_err[p] = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        pair_err[p] = ZpWidth'($signed(pair_err[p]) + ZpWidth'($signed(det_z[p][l])));
+      end
+      if (!det_frozen[p]) begin
+        err_sum        = err_sum + SumWidth'($signed(pair_err[p]));
+        unfrozen_count = unfrozen_count + 3'd1;
+      end
+    end
+  end
+
+  logic                                    sum_valid_q;
+  logic                                    sum_active_q;
+  logic [NumPairs-1:0]                     sum_frozen_q;
+  logic [2:0]                              sum_count_q;
+  logic signed [SumWidth-1:0]              sum_q;
+  logic signed [NumPairs-1:0][ZpWidth-1:0] sum_pair_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q    <= 1'b0;
+      sum_active_q   <= 1'b0;
+      sum_frozen_q   <= '0;
+      sum_count_q    <= '0;
+      sum_q          <= '0;
+      sum_pair_err_q <= '0;
+    end else begin
+      sum_valid_q  <= det_valid[0] && !flush;
+      sum_active_q <= det_active[0];
+      sum_frozen_q <= det_frozen;
+      if (det_valid[0]) begin
+        sum_count_q    <= unfrozen_count;
+        sum_q          <= err_sum;
+        sum_pair_err_q <= pair_err;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Average, cycle c_adc + 22
+  // ==========================================================================
+
+  logic signed [SumWidth-1:0] err_avg;
+
+  // K = {0, 256, 128, 85, 64} for u = 0 .. 4, applied as sum * K >>> 8. Only
+  // u = 3 needs a real product, which is a four-term shift-add.
+  always_comb begin
+    case (sum_count_q)
+      3'd1:    err_avg = sum_q;
+      3'd2:    err_avg = sum_q >>> 1;
+      3'd3:    err_avg = SumWidth'((((SumWidth + 8)'(sum_q) <<< 6)
+                                  + ((SumWidth + 8)'(sum_q) <<< 4)
+                                  + ((SumWidth + 8)'(sum_q) <<< 2)
+                                  +  (SumWidth + 8)'(sum_q)) >>> 8);
+      3'd4:    err_avg = sum_q >>> 2;
+      default: err_avg = '0;
+    endcase
+  end
+
+  logic                                    avg_valid_q;
+  logic                                    avg_active_q;
+  logic [NumPairs-1:0]                     avg_frozen_q;
+  logic signed [SumWidth-1:0]              avg_q;
+  logic signed [NumPairs-1:0][ZpWidth-1:0] pair_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avg_valid_q  <= 1'b0;
+      avg_active_q <= 1'b0;
+      avg_frozen_q <= '0;
+      avg_q        <= '0;
+      pair_err_q   <= '0;
+    end else begin
+      avg_valid_q  <= sum_valid_q && !flush;
+      avg_active_q <= sum_active_q;
+      avg_frozen_q <= sum_frozen_q;
+      if (sum_valid_q) begin
+        avg_q      <= err_avg;
+        pair_err_q <= sum_pair_err_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Coefficient bus holder
+  // ==========================================================================
+
+  cbus_req_t                req_q;
+  cbus_rsp_t                rsp_q;
+  logic                     req_phase;
+  logic                     req_integ;
+  logic                     req_offset_word;
+  logic [NumPairs-1:0]      req_offset;
+  logic                     req_hit;
+  logic [CbusDataWidth-1:0] req_rdata;
+
+  logic signed [AccWidth-1:0]               phase_q;
+  logic signed [AccWidth-1:0]               integ_q;
+  logic signed [NumPairs-1:0][AccWidth-1:0] offset_q;
+
+  always_comb begin
+    req_phase = req_q.valid && (req_q.addr == CbusTimPhase);
+    req_integ = req_q.valid && (req_q.addr == CbusTimInteg);
+    req_rdata = '0;
+    req_offset_word = req_q.valid && !req_q.addr[CbusAddrWidth-1]
+                   && (req_q.addr[9:0] == CbusTimOffset);
+    for (int p = 0; p < NumPairs; p++) begin
+      req_offset[p] = req_offset_word && (req_q.addr[11:10] == 2'(p));
+      if (req_offset[p]) begin
+        req_rdata = CbusDataWidth'(offset_q[p]);
+      end
+    end
+    if (req_phase) begin
+      req_rdata = CbusDataWidth'(phase_q);
+    end
+    if (req_integ) begin
+      req_rdata = CbusDataWidth'(integ_q);
+    end
+    req_hit = req_phase || req_integ || |req_offset;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+      rsp_q <= '0;
+    end else begin
+      req_q       <= cbus_req_i;
+      rsp_q.hit   <= req_hit;
+      rsp_q.rdata <= (req_hit && !req_q.write) ? req_rdata : '0;
+    end
+  end
+
+  assign cbus_rsp_o = rsp_q;
+
+  // ==========================================================================
+  // Loop update, cycle c_adc + 23
+  // ==========================================================================
+
+  logic signed [AccWidth-1:0]               phase_d;
+  logic signed [AccWidth-1:0]               integ_d;
+  logic signed [NumPairs-1:0][AccWidth-1:0] offset_d;
+
+  logic                loop_update;
+  logic                integ_update;
+  logic [NumPairs-1:0] offset_update;
+  logic                integ_hit;
+  logic                phase_hit;
+  logic [NumPairs-1:0] offset_hit;
+  logic                sat_evt;
+
+  logic signed [ExtWidth-1:0] integ_step;
+  logic signed [ExtWidth-1:0] phase_step;
+  logic signed [ExtWidth-1:0] integ_sum;
+  logic signed [ExtWidth-1:0] integ_cap;
+  logic signed [ExtWidth-1:0] phase_open;
+  logic signed [ExtWidth-1:0] phase_capped;
+  logic signed [ExtWidth-1:0] phase_sum;
+  logic signed [ExtWidth-1:0] offset_step [NumPairs];
+  logic signed [ExtWidth-1:0] offset_sum [NumPairs];
+
+  // out of range when the bits above the accumulator's sign disagree with it
+  function automatic logic acc_hit(input logic [ExtWidth-AccWidth:0] top);
+    return !((&top) || !(|top));
+  endfunction
+
+  function automatic logic signed [AccWidth-1:0] acc_sat(input logic signed [ExtWidth-1:0] value);
+    if (acc_hit(value[ExtWidth-1:AccWidth-1])) begin
+      return value[ExtWidth-1] ? AccMin : AccMax;
+    end
+    return value[AccWidth-1:0];
+  endfunction
+
+  assign loop_update   = avg_valid_q && avg_active_q && cfg_i.tim_en && !hold_i && !flush;
+  assign integ_update  = loop_update && !master_i;
+  assign offset_update = {NumPairs{loop_update}} & ~avg_frozen_q;
+
+  // An accumulator can only leave its range in the direction of its step, so
+  // the clamp value is known from the step's sign before the sum is. The phase
+  // sum is formed with the open and the clamped integrator in parallel.
+  always_comb begin
+    integ_step = ExtWidth'(avg_q) >>> cfg_i.tim_ki_shift;
+    if (master_i) begin
+      integ_step = '0;
+    end
+    phase_step = ExtWidth'(avg_q) >>> cfg_i.tim_kp_shift;
+    integ_sum  = ExtWidth'(integ_q) + integ_step;
+    integ_hit  = acc_hit(integ_sum[ExtWidth-1:AccWidth-1]);
+    integ_cap  = ExtWidth'(integ_step[ExtWidth-1] ? AccMin : AccMax);
+
+    phase_open   = ExtWidth'(phase_q) + phase_step + ExtWidth'(integ_q) + integ_step;
+    phase_capped = ExtWidth'(phase_q) + phase_step + integ_cap;
+    phase_sum    = integ_hit ? phase_capped : phase_open;
+    phase_hit    = acc_hit(phase_sum[ExtWidth-1:AccWidth-1]);
+
+    integ_d = acc_sat(integ_sum);
+    phase_d = acc_sat(phase_sum);
+
+    for (int p = 0; p < NumPairs; p++) begin
+      offset_step[p] = ExtWidth'($signed(pair_err_q[p])) >>> cfg_i.tim_ko_shift;
+      offset_sum[p]  = ExtWidth'($signed(offset_q[p])) + offset_step[p];
+      offset_hit[p]  = acc_hit(offset_sum[p][ExtWidth-1:AccWidth-1]);
+      offset_d[p]    = acc_sat(offset_sum[p]);
+    end
+  end
+
+  assign sat_evt = (integ_update && integ_hit)
+                || (loop_update && phase_hit)
+                || |(offset_update & offset_hit);
+
+  // A bus write lands after the loop update of the same cycle, so it wins.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q  <= '0;
+      integ_q  <= '0;
+      offset_q <= '0;
+    end else begin
+      if (loop_update) begin
+        phase_q <= phase_d;
+      end
+      if (integ_update) begin
+        integ_q <= integ_d;
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (offset_update[p]) begin
+          offset_q[p] <= offset_d[p];
+        end
+      end
+
+      if (req_phase && req_q.write) begin
+        phase_q <= req_q.wdata;
+      end
+      if (req_integ && req_q.write) begin
+        integ_q <= req_q.wdata;
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (req_offset[p] && req_q.write) begin
+          offset_q[p] <= req_q.wdata;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Phase words, cycle c_adc + 23
+  // ==========================================================================
+
+  // The phase word register takes bits 21:12 of the next PH + OF[p] in the
+  // same cycle as the update. A second carry chain after the clamps would not
+  // fit, so the low bits of every combination of open and clamped values are
+  // summed in parallel and picked once the clamps are known. Only the low
+  // bits matter because the word wraps, and a clamp contributes all ones
+  // (maximum) or all zeros (minimum) there.
+  typedef logic [LowWidth-1:0] low_t;
+
+  logic phase_base_bus;
+  logic phase_grow;
+  logic phase_clamp;
+  logic integ_clamp;
+  low_t phase_base;
+  low_t phase_inc;
+  low_t integ_base;
+  low_t integ_inc;
+  low_t integ_cap_low;
+  low_t phase_cap_low;
+
+  always_comb begin
+    phase_base_bus = req_phase && req_q.write;
+    phase_grow     = loop_update && !phase_base_bus;
+    phase_base     = phase_base_bus ? low_t'(req_q.wdata) : low_t'(phase_q);
+    phase_inc      = phase_grow ? low_t'(phase_step) : '0;
+    integ_base     = phase_grow ? low_t'(integ_q) : '0;
+    integ_inc      = phase_grow ? low_t'(integ_step) : '0;
+    integ_cap_low  = phase_grow ? low_t'(integ_cap) : '0;
+    integ_clamp    = phase_grow && integ_hit;
+    phase_clamp    = phase_grow && phase_hit;
+    phase_cap_low  = phase_sum[ExtWidth-1] ? '0 : '1;
+  end
+
+  logic [NumPairs-1:0][PhaseWidth-1:0] phase_word_d;
+  logic [NumPairs-1:0][PhaseWidth-1:0] phase_word_q;
+  logic [NumPairs-1:0][PhaseLsb-1:0]   fraction;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      logic offset_base_bus;
+      logic offset_grow;
+      logic offset_clamp;
+      low_t offset_base;
+      low_t offset_inc;
+      low_t offset_cap_low;
+      low_t open_open;
+      low_t capped_open;
+      low_t open_clamp;
+      low_t capped_clamp;
+      low_t phase_side;
+      low_t word;
+
+      offset_base_bus = req_offset[p] && req_q.write;
+      offset_grow     = offset_update[p] && !offset_base_bus;
+      offset_base     = offset_base_bus ? low_t'(req_q.wdata) : low_t'(offset_q[p]);
+      offset_inc      = offset_grow ? low_t'(offset_step[p]) : '0;
+      offset_cap_low  = offset_step[p][ExtWidth-1] ? '0 : '1;
+      offset_clamp    = offset_grow && offset_hit[p];
+
+      open_open    = phase_base + phase_inc + integ_base + integ_inc + offset_base + offset_inc;
+      capped_open  = phase_base + phase_inc + integ_cap_low + offset_base + offset_inc;
+      open_clamp   = phase_base + phase_inc + integ_base + integ_inc + offset_cap_low;
+      capped_clamp = phase_base + phase_inc + integ_cap_low + offset_cap_low;
+      phase_side   = offset_base + offset_inc + phase_cap_low;
+
+      case ({phase_clamp, offset_clamp, integ_clamp})
+        3'b000:  word = open_open;
+        3'b001:  word = capped_open;
+        3'b010:  word = open_clamp;
+        3'b011:  word = capped_clamp;
+        3'b100,
+        3'b101:  word = phase_side;
+        default: word = phase_cap_low + offset_cap_low;
+      endcase
+      phase_word_d[p] = word[PhaseLsb +: PhaseWidth];
+      fraction[p]     = word[PhaseLsb-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_word_q <= '0;
+    end else begin
+      phase_word_q <= phase_word_d;
+    end
+  end
+
+  // ==========================================================================
+  // Timing loss and events
+  // ==========================================================================
+
+  // The condition before the update is taken from the loop registers in the
+  // update cycle. The condition after it is taken one cycle later from a copy
+  // of the update's own result, because a bus write of the same cycle may
+  // have replaced the loop registers. The event is formed from registers in
+  // cycle c_adc + 24.
+  logic signed [CodeWidth-1:0]              limit_code;
+  logic signed [CodeWidth-1:0]              limit_q;
+  logic [NumPairs-1:0]                      lost;
+  logic [NumPairs-1:0]                      lost_before_q;
+  logic                                     check_q;
+  logic                                     sat_q;
+  logic signed [AccWidth-1:0]               after_phase_q;
+  logic signed [NumPairs-1:0][AccWidth-1:0] after_offset_q;
+
+  assign limit_code = (cfg_i.tim_limit > 3'(MaxLimit)) ? CodeWidth'(MaxLimit * 1024)
+                                                       : CodeWidth'(cfg_i.tim_limit) <<< 10;
+
+  function automatic logic out_of_range(input logic signed [AccWidth-1:0] phase,
+                                        input logic signed [AccWidth-1:0] offset,
+                                        input logic signed [CodeWidth-1:0] limit);
+    logic signed [AccWidth:0]    unwrapped;
+    logic signed [CodeWidth-1:0] code;
+    unwrapped = (AccWidth + 1)'(phase) + (AccWidth + 1)'(offset);
+    code      = CodeWidth'(unwrapped >>> PhaseLsb);
+    return (code > limit) || (code < -limit);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      lost[p] = out_of_range(after_phase_q, $signed(after_offset_q[p]), limit_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q        <= 1'b0;
+      sat_q          <= 1'b0;
+      limit_q        <= '0;
+      lost_before_q  <= '0;
+      after_phase_q  <= '0;
+      after_offset_q <= '0;
+    end else begin
+      check_q <= loop_update;
+      sat_q   <= sat_evt;
+      if (loop_update) begin
+        limit_q        <= limit_code;
+        after_phase_q  <= phase_d;
+        after_offset_q <= offset_q;
+        for (int p = 0; p < NumPairs; p++) begin
+          if (offset_update[p]) begin
+            after_offset_q[p] <= offset_d[p];
+          end
+        end
+        for (int p = 0; p < NumPairs; p++) begin
+          lost_before_q[p] <= out_of_range(phase_q, $signed(offset_q[p]), limit_code);
+        end
+      end
+    end
+  end
+
+  assign phase_o       = phase_word_q;
+  assign tloss_evt_o   = (check_q && !flush) ? (lost & ~lost_before_q) : '0;
+  assign tim_sat_evt_o = sat_q && !flush;
+
+  logic unused_bits;
+  assign unused_bits = ^{cfg_i, det_active[NumPairs-1:1], fraction};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The assertion macros sample the reset as data in disable iff.
+  /* verilator lint_off SYNCASYNCNET */
+  `DK_ASSERT(a_pairs_aligned, det_valid == {NumPairs{det_valid[0]}}, clk_i, rst_ni)
+  `DK_ASSERT(a_rsp_zero_without_hit, !rsp_q.hit |-> (rsp_q.rdata == '0), clk_i, rst_ni)
+  `DK_ASSERT(a_one_word_hit, $onehot0({req_phase, req_integ, req_offset}), clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_phase_known, phase_o, clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
