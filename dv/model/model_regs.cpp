@@ -1,0 +1,351 @@
+// ============================================================================
+// model_regs.cpp : dk_dsp model registers and coefficient bus
+// ============================================================================
+
+#include "model_state.h"
+
+namespace dk {
+
+namespace {
+
+uint32_t byte_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; ++b) {
+    if ((strb >> b) & 1u) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+uint32_t merge(uint32_t old_value, uint32_t wdata, uint8_t strb, uint32_t field_mask) {
+  const uint32_t bytes = byte_mask(strb);
+  return ((old_value & ~bytes) | (wdata & bytes)) & field_mask;
+}
+
+uint16_t count_up(uint16_t value) { return value == 0xFFFF ? value : uint16_t(value + 1); }
+
+bool window_register(uint32_t offset) {
+  return offset == kRegCoefAddr || offset == kRegCoefWdata || offset == kRegCoefCmd;
+}
+
+}  // namespace
+
+// ============================================================================
+// Coefficient bus
+// ============================================================================
+
+bool Model::State::bus_mapped(uint32_t addr) const {
+  addr &= 0x1FFF;
+  if (addr == 0x1000 || addr == 0x1001) return true;
+  if (addr >= 0x1000) return false;
+  const uint32_t local = addr & 0x3FF;
+  if (local < 0x100) return int(local) < echo_taps;
+  if (local < 0x1C0) return int((local - 0x100) & 0x3F) < next_taps;
+  if (local < 0x1C0 + kFfeTaps) return true;
+  if (local >= 0x201 && local <= 0x230) return true;
+  if (local >= 0x240 && local <= 0x242) return true;
+  return local == 0x250;
+}
+
+uint32_t Model::State::bus_read(uint32_t addr) const {
+  addr &= 0x1FFF;
+  if (addr == 0x1000) return uint32_t(phase_common);
+  if (addr == 0x1001) return uint32_t(integrator);
+  if (!bus_mapped(addr)) return 0;
+  const int      pair  = int(addr >> 10);
+  const uint32_t local = addr & 0x3FF;
+  if (local < 0x100) return uint32_t(echo_word[pair][local]);
+  if (local < 0x1C0) return uint32_t(next_word[pair][(local - 0x100) >> 6][local & 0x3F]);
+  if (local < 0x200) return uint32_t(ffe_word[pair][local - 0x1C0]);
+  if (local < 0x240) return uint32_t(int32_t(shadow[pair][local - 0x201]));
+  if (local == 0x240) return uint32_t(gain_state[pair]);
+  if (local == 0x241) return uint32_t(dc_state[pair]);
+  if (local == 0x242) return uint32_t(blw_state[pair]);
+  return uint32_t(offset[pair]);
+}
+
+void Model::State::bus_write(uint32_t addr, uint32_t data) {
+  addr &= 0x1FFF;
+  if (!bus_mapped(addr)) return;
+  if (addr == 0x1000) { phase_common = wrap_s(data, 32); return; }
+  if (addr == 0x1001) { integrator = wrap_s(data, 32); return; }
+  const int      pair  = int(addr >> 10);
+  const uint32_t local = addr & 0x3FF;
+  if (local < 0x100) {
+    const int32_t word = int32_t(wrap_s(data, 24));
+    echo_word[pair][local] = word;
+    echo_filt[pair][local] = int32_t(floor_shift(word, 8));
+  } else if (local < 0x1C0) {
+    const int32_t word = int32_t(wrap_s(data, 24));
+    const int j = int((local - 0x100) >> 6);
+    const int k = int(local & 0x3F);
+    next_word[pair][j][k] = word;
+    next_filt[pair][j][k] = int32_t(floor_shift(word, 8));
+  } else if (local < 0x200) {
+    const int32_t word = int32_t(wrap_s(data, 28));
+    ffe_word[pair][local - 0x1C0] = word;
+    ffe_filt[pair][local - 0x1C0] = int32_t(floor_shift(word, 8));
+  } else if (local < 0x240) {
+    const int tap = int(local - 0x200);
+    shadow[pair][tap - 1] = int16_t(wrap_s(data, 16));
+    shadow_valid[pair] |= uint64_t(1) << (tap - 1);
+    last_change[pair] = cycle;
+  } else if (local == 0x240) {
+    gain_state[pair] = data & 0xFFFFFF;
+  } else if (local == 0x241) {
+    dc_state[pair] = wrap_s(data, 24);
+  } else if (local == 0x242) {
+    blw_state[pair] = wrap_s(data, 24);
+  } else {
+    offset[pair] = wrap_s(data, 32);
+  }
+}
+
+void Model::State::bus_sample() {
+  if (bus_read_valid && bus_read_sample == cycle) bus_read_data = bus_read(bus_read_addr);
+}
+
+// Write lands at the end of the cycle after its request, after every loop
+// update of that cycle, so the bus write wins.
+void Model::State::bus_apply() {
+  if (bus_write_valid && bus_write_cycle == cycle) {
+    bus_write(bus_write_addr, bus_write_data);
+    bus_write_valid = false;
+  }
+  if (bus_read_valid && bus_read_sample + 1 == cycle) {
+    coef_rdata     = bus_read_data;
+    bus_read_valid = false;
+  }
+}
+
+// ============================================================================
+// Register file
+// ============================================================================
+
+uint32_t Model::State::build_word() const {
+  return (uint32_t(echo_taps) << 16) | (uint32_t(next_taps) << 8) | (ap_build ? 1u : 0u);
+}
+
+uint32_t Model::State::snr_margin(int pair) const {
+  bool hit = false;
+  const int64_t margin = sat_s(int64_t(mse_target) - int64_t(mse_acc[pair] >> 8), 24, hit);
+  return uint32_t(margin) & 0xFFFFFF;
+}
+
+bool Model::State::reg_mapped(uint32_t offset) const {
+  if (offset <= kRegMseTarget) return true;
+  if (offset >= kRegCoefAddr && offset <= kRegIrqEnable) return true;
+  if (offset >= kRegUnderrunCnt && offset <= kRegTimSatCnt) return true;
+  if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
+    return ((offset - kRegPairBase) % kRegPairStride) <= 0x2C;
+  }
+  return false;
+}
+
+bool Model::State::reg_read_only(uint32_t offset) const {
+  switch (offset) {
+    case kRegId:
+    case kRegBuild:
+    case kRegStatus:
+    case kRegLoopStepLive:
+    case kRegTimStepLive:
+    case kRegCoefRdata:
+      return true;
+    default:
+      break;
+  }
+  if (offset >= kRegPairBase) return ((offset - kRegPairBase) % kRegPairStride) >= 0x24;
+  return false;
+}
+
+uint32_t Model::State::reg_read(uint32_t offset) const {
+  switch (offset) {
+    case kRegId:    return kIdValue;
+    case kRegBuild: return build_word();
+    case kRegStatus: {
+      uint32_t ready = 0;
+      for (int p = 0; p < kPairs; ++p) {
+        if (set_ready(p)) ready |= 1u << p;
+      }
+      return uint32_t(rate) | (uint32_t(mode) << 2) | (ready << 4) | (full_retrain ? 0x100u : 0u);
+    }
+    case kRegCtrl:         return ctrl;
+    case kRegLoopStep:     return loop_step;
+    case kRegTimStep:      return tim_step;
+    case kRegLoopStepLive: return loop_step_live;
+    case kRegTimStepLive:  return tim_step_live;
+    case kRegAgcTarget:    return agc_target;
+    case kRegImpCfg:       return imp_cfg;
+    case kRegTimLimit:     return tim_limit;
+    case kRegMseTarget:    return mse_target;
+    case kRegCoefAddr:     return coef_addr;
+    case kRegCoefWdata:    return coef_wdata;
+    case kRegCoefRdata:    return coef_rdata;
+    case kRegIrqStatus:    return irq_status;
+    case kRegIrqEnable:    return irq_enable;
+    case kRegUnderrunCnt:  return underrun_cnt;
+    case kRegLoadErrCnt:   return load_err_cnt;
+    case kRegTimSatCnt:    return tim_sat_cnt;
+    default:               break;
+  }
+  if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
+    const int      pair  = int((offset - kRegPairBase) / kRegPairStride);
+    const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
+    if (local < 0x24) return pair_cnt[pair][local / 4];
+    if (local == 0x24) return mse_acc[pair] >> 8;
+    if (local == 0x28) return snr_margin(pair);
+    if (local == 0x2C) return phase_word(pair);
+  }
+  return 0;
+}
+
+void Model::State::reg_write(uint32_t offset, uint32_t wdata, uint8_t strb) {
+  const bool strobe0 = strb & 1u;
+  switch (offset) {
+    case kRegCtrl:      ctrl       = merge(ctrl, wdata, strb, kMaskCtrl);           return;
+    case kRegLoopStep:  loop_step  = merge(loop_step, wdata, strb, kMaskLoopStep);  return;
+    case kRegTimStep:   tim_step   = merge(tim_step, wdata, strb, kMaskTimStep);    return;
+    case kRegAgcTarget: agc_target = merge(agc_target, wdata, strb, kMaskAgcTarget); return;
+    case kRegImpCfg:    imp_cfg    = merge(imp_cfg, wdata, strb, kMaskImpCfg);      return;
+    case kRegTimLimit:  tim_limit  = merge(tim_limit, wdata, strb, kMaskTimLimit);  return;
+    case kRegMseTarget: mse_target = merge(mse_target, wdata, strb, kMaskMseTarget); return;
+    case kRegCoefAddr:  coef_addr  = merge(coef_addr, wdata, strb, kMaskCoefAddr);  return;
+    case kRegCoefWdata:
+      coef_wdata = merge(coef_wdata, wdata, strb, 0xFFFFFFFFu);
+      coef_armed = true;
+      return;
+    case kRegCommit:
+      if (strobe0 && (wdata & 1u)) commit_pending = true;
+      return;
+    case kRegIrqStatus:
+      if (strobe0) irq_status &= ~(wdata & kMaskIrq);
+      return;
+    case kRegIrqEnable: irq_enable = merge(irq_enable, wdata, strb, kMaskIrq); return;
+    case kRegUnderrunCnt: if (strobe0) underrun_cnt = 0; return;
+    case kRegLoadErrCnt:  if (strobe0) load_err_cnt = 0; return;
+    case kRegTimSatCnt:   if (strobe0) tim_sat_cnt = 0; return;
+    default: break;
+  }
+  if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
+    const int      pair  = int((offset - kRegPairBase) / kRegPairStride);
+    const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
+    if (local < 0x24 && strobe0) pair_cnt[pair][local / 4] = 0;
+  }
+}
+
+// ============================================================================
+// APB4 slave
+// ============================================================================
+
+// Called at the start of the cycle with the state of the cycle. Returns true
+// when a write completes now; its effect is applied at the end of the cycle.
+bool Model::State::apb_cycle(const PortsIn& in) {
+  irq = (irq_status & irq_enable) != 0;
+
+  const bool access = in.psel && in.penable;
+  const bool setup  = in.psel && !in.penable;
+
+  if (pready && apb_busy && access) {
+    const bool apply = apb_write && !apb_err;
+    apb_busy = false;
+    pready   = false;
+    prdata   = 0;
+    pslverr  = false;
+    return apply;
+  }
+
+  pready  = false;
+  prdata  = 0;
+  pslverr = false;
+
+  if (!apb_busy && setup) {
+    apb_busy        = true;
+    apb_write       = in.pwrite;
+    apb_offset      = in.paddr & 0xFFC;
+    apb_wdata       = in.pwdata;
+    apb_strb        = in.pstrb & 0xF;
+    apb_err         = false;
+    apb_read_issued = false;
+  } else if (apb_busy && !in.psel && !apb_read_issued) {
+    apb_busy = false;
+  }
+  if (!apb_busy) return false;
+
+  if (apb_read_issued) {
+    if (cycle == apb_read_return) pready = true;
+    return false;
+  }
+
+  const bool pending  = commit_pending && coef_armed;
+  const bool read_cmd = apb_write && apb_offset == kRegCoefCmd && (apb_strb & 1u) && (apb_wdata & 1u);
+  const bool addr_ok  = bus_mapped(coef_addr & 0x1FFF);
+
+  if (window_register(apb_offset) && pending) return false;
+
+  if (read_cmd && addr_ok) {
+    if (in.penable) {
+      bus_read_valid  = true;
+      bus_read_sample = cycle + 1;
+      bus_read_addr   = coef_addr & 0x1FFF;
+      apb_read_issued = true;
+      apb_read_return = cycle + 2;
+      if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
+    }
+    return false;
+  }
+
+  bool err = !reg_mapped(apb_offset);
+  if (apb_write && reg_read_only(apb_offset)) err = true;
+  if (apb_write && apb_offset == kRegCoefWdata && !addr_ok) err = true;
+  if (read_cmd && !addr_ok) err = true;
+
+  apb_err = err;
+  pready  = true;
+  pslverr = err;
+  prdata  = (!apb_write && !err) ? reg_read(apb_offset) : 0;
+  return false;
+}
+
+void Model::State::commit_strobe() {
+  loop_step_live = loop_step;
+  tim_step_live  = tim_step;
+  if (coef_armed) {
+    bus_write_valid = true;
+    bus_write_cycle = cycle + 1;
+    bus_write_addr  = coef_addr & 0x1FFF;
+    bus_write_data  = coef_wdata;
+    coef_armed      = false;
+    if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
+  }
+  commit_pending = false;
+}
+
+// ============================================================================
+// Statistics and interrupts
+// ============================================================================
+
+void Model::State::count_events() {
+  uint32_t status = 0;
+  for (int p = 0; p < kPairs; ++p) {
+    for (int k = 0; k < kPairCounters; ++k) {
+      if ((events.pair[k] >> p) & 1u) pair_cnt[p][k] = count_up(pair_cnt[p][k]);
+    }
+  }
+  if (events.underrun)   underrun_cnt = count_up(underrun_cnt);
+  if (events.load_error) load_err_cnt = count_up(load_err_cnt);
+  if (events.tim_sat)    tim_sat_cnt  = count_up(tim_sat_cnt);
+
+  if (events.pair[kCntAdcMiss])    status |= kIrqAdcMissing;
+  if (events.pair[kCntAdcOff])     status |= kIrqAdcOffstrobe;
+  if (events.underrun)             status |= kIrqUnderrun;
+  if (events.load_error)           status |= kIrqLoadError;
+  if (events.incomplete)           status |= kIrqIncomplete;
+  if (events.rate_refused)         status |= kIrqRateRefused;
+  if (events.pair[kCntTimingLoss]) status |= kIrqTimingLoss;
+  if (events.pair[kCntSatCond] || events.pair[kCntSatEcho] || events.pair[kCntSatNext] ||
+      events.pair[kCntSatFfe] || events.tim_sat) {
+    status |= kIrqSaturation;
+  }
+  irq_status |= status;
+}
+
+}  // namespace dk

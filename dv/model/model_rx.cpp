@@ -1,0 +1,360 @@
+// ============================================================================
+// model_rx.cpp : dk_dsp model receive path and timing loop
+// ============================================================================
+
+#include "model_state.h"
+
+namespace dk {
+
+namespace {
+
+constexpr int64_t kAvgWeight[kPairs + 1] = {0, 256, 128, 85, 64};
+
+bool training_or_data(int mode) { return mode == kModeTrain || mode == kModeData; }
+
+int history_offset(int rate) {
+  switch (rate) {
+    case kRate10G: return 10;
+    case kRate5G:  return 2;
+    default:       return 0;
+  }
+}
+
+// aggressor j of victim pair p, in increasing pair order
+int aggressor(int victim, int j) { return j < victim ? j : j + 1; }
+
+int64_t unwrapped_code(int64_t common, int64_t offset) { return floor_shift(common + offset, 12); }
+
+}  // namespace
+
+// ============================================================================
+// Capture
+// ============================================================================
+
+void Model::State::receive_capture(const PortsIn& in) {
+  const int slot = (rx_head + rx_count) % kRxSlots;
+  RxVector& v = rx[slot];
+  ++rx_count;
+  std::memset(&v, 0, sizeof(v));
+  v.cycle = cycle;
+  v.mode  = in.mode & 3;
+
+  const int thresh = imp_thresh();
+  for (int p = 0; p < kPairs; ++p) {
+    const bool valid = (in.adc_valid >> p) & 1u;
+    bool clip  = false;
+    bool event = !valid;
+    for (int l = 0; l < lanes; ++l) {
+      const int32_t a = valid ? int32_t(wrap_s(in.adc_data[p][l], 10)) : 0;
+      v.adc[p][l] = a;
+      if (a == -512 || a == 511) clip = true;
+      if (thresh != 0 && (a < 0 ? -a : a) >= thresh) event = true;
+    }
+    const bool impulse = event || hold_count[p] != 0;
+    if (event) {
+      hold_count[p] = uint16_t(imp_hold());
+    } else if (hold_count[p] != 0) {
+      --hold_count[p];
+    }
+    v.missing[p]       = !valid;
+    v.clip[p]          = clip;
+    v.impulse_event[p] = event;
+    v.flagged[p]       = clip || impulse;
+  }
+}
+
+// ============================================================================
+// Stages, youngest vector first so that reads precede older writes
+// ============================================================================
+
+void Model::State::receive_stages(const PortsIn& in) {
+  rx_valid = false;
+  std::memset(rx_soft, 0, sizeof(rx_soft));
+  std::memset(rx_dec, 0, sizeof(rx_dec));
+
+  while (rx_count > 0 && cycle - rx[rx_head].cycle > kAgeTimReport) {
+    rx_head = (rx_head + 1) % kRxSlots;
+    --rx_count;
+  }
+
+  for (int i = rx_count - 1; i >= 0; --i) {
+    RxVector& v = rx[(rx_head + i) % kRxSlots];
+    switch (cycle - v.cycle) {
+      case kAgeGainRead:  stage_gain_read(v);           break;
+      case kAgeGainWrite: stage_gain_write(v);          break;
+      case kAgeDc:        stage_dc(v);                  break;
+      case kAgeBlwRead:   stage_blw_read(v);            break;
+      case kAgeFfeRead:   stage_ffe(v);                 break;
+      case kAgeOutput:    stage_output(v);              break;
+      case kAgeReport:    stage_report(v);              break;
+      case kAgeTimWrite:  stage_timing(v, in.master);   break;
+      case kAgeTimReport: stage_timing_report(v);       break;
+      default: break;
+    }
+  }
+
+  while (off_count > 0 && cycle - off[off_head].cycle >= kEventDelayOff) {
+    if (cycle - off[off_head].cycle == kEventDelayOff) events.pair[kCntAdcOff] |= off[off_head].mask;
+    off_head = (off_head + 1) % kOffSlots;
+    --off_count;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// AGC multiply and replicas
+// ----------------------------------------------------------------------------
+
+int64_t Model::State::replica_sum(const int32_t* filt, int taps, int source, int lane) const {
+  const int lag = history_offset(rate) + (lanes - 1 - lane);
+  const int32_t* line = hist[source];
+  int64_t sum = 0;
+  for (int k = 0; k < taps; ++k) {
+    sum += int64_t(filt[k]) * line[(hist_pos - k - lag) & (kHistSize - 1)];
+  }
+  return sum;
+}
+
+void Model::State::stage_gain_read(RxVector& v) {
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t gain = gain_state[p] >> 8;
+    for (int l = 0; l < lanes; ++l) {
+      bool hit = false;
+      v.y[p][l] = int32_t(sat_s(round_shift(int64_t(v.adc[p][l]) * gain, 10), 16, hit));
+      if (hit) v.sat_cond[p] = true;
+
+      int64_t total = 0;
+      bool echo_hit = false;
+      total += sat_s(round_shift(replica_sum(echo_filt[p], echo_taps, p, l), 10), 20, echo_hit);
+      bool next_hit = false;
+      for (int j = 0; j < kAggressors; ++j) {
+        total += sat_s(round_shift(replica_sum(next_filt[p][j], next_taps, aggressor(p, j), l), 10), 20, next_hit);
+      }
+      v.replica[p][l] = total;
+      if (echo_hit) v.sat_echo[p] = true;
+      if (next_hit) v.sat_next[p] = true;
+    }
+  }
+}
+
+void Model::State::stage_gain_write(RxVector& v) {
+  if (!agc_en()) return;
+  for (int p = 0; p < kPairs; ++p) {
+    if (v.flagged[p]) continue;
+    int64_t diff = 0;
+    for (int l = 0; l < lanes; ++l) {
+      const int64_t y = v.y[p][l];
+      diff += int64_t(agc_target & 0xFFFF) - (y < 0 ? -y : y);
+    }
+    bool hit = false;
+    gain_state[p] = sat_u(gain_state[p] + floor_shift(diff, agc_shift()), 24, hit);
+    if (hit) v.sat_cond[p] = true;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// DC and baseline wander, subtraction
+// ----------------------------------------------------------------------------
+
+void Model::State::stage_dc(RxVector& v) {
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t dc = floor_shift(dc_state[p], dc_shift());
+    int64_t sum = 0;
+    for (int l = 0; l < lanes; ++l) {
+      bool hit = false;
+      v.z[p][l] = int32_t(sat_s(int64_t(v.y[p][l]) - dc, 16, hit));
+      if (hit) v.sat_cond[p] = true;
+      sum += v.z[p][l];
+    }
+    if (dc_en() && !v.flagged[p]) {
+      bool hit = false;
+      dc_state[p] = sat_s(dc_state[p] + sum, 24, hit);
+      if (hit) v.sat_cond[p] = true;
+    }
+  }
+}
+
+void Model::State::stage_blw_read(RxVector& v) {
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t blw = floor_shift(blw_state[p], 8);
+    for (int l = 0; l < lanes; ++l) {
+      bool hit = false;
+      const int64_t s = sat_s(int64_t(v.z[p][l]) - blw, 16, hit);
+      if (hit) v.sat_cond[p] = true;
+      bool canc_hit = false;
+      v.canc[p][l] = int32_t(sat_s(4 * s - v.replica[p][l], 18, canc_hit));
+      if (canc_hit) v.sat_echo[p] = true;
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Equalizer and slicers
+// ----------------------------------------------------------------------------
+
+void Model::State::stage_ffe(RxVector& v) {
+  const bool data = v.mode == kModeData;
+  for (int l = 0; l < lanes; ++l) {
+    ffe_pos = (ffe_pos + 1) & (kFfeLineSize - 1);
+    for (int p = 0; p < kPairs; ++p) ffe_line[p][ffe_pos] = v.canc[p][l];
+
+    for (int p = 0; p < kPairs; ++p) {
+      int64_t sum = 0;
+      for (int k = 0; k < kFfeTaps; ++k) {
+        sum += int64_t(ffe_filt[p][k]) * ffe_line[p][(ffe_pos - k) & (kFfeLineSize - 1)];
+      }
+      const int64_t yr = round_shift(sum, 13);
+
+      bool yu_hit = false;
+      const int64_t yu = sat_s(yr, 18, yu_hit);
+      if (yu_hit) v.sat_ffe[p] = true;
+
+      int64_t q;
+      if (data) {
+        q = wrap_s(yr, 12);
+      } else {
+        bool q_hit = false;
+        q = sat_s(yr, 12, q_hit);
+        if (q_hit && v.mode != kModeOff) v.sat_ffe[p] = true;
+      }
+
+      int64_t d;
+      int64_t du;
+      uint8_t idx;
+      if (data) {
+        d   = 2 * floor_shift(q, 8) + 1;
+        idx = uint8_t(((q >> 8) & 0xF) ^ 0x8);
+        du  = 2 * floor_shift(yu, 8) + 1;
+      } else {
+        d   = q >= 0 ? 9 : -9;
+        idx = q >= 0 ? 1 : 0;
+        du  = d;
+      }
+
+      v.q[p][l]     = int32_t(q);
+      v.yu[p][l]    = int32_t(yu);
+      v.idx[p][l]   = idx;
+      v.err[p][l]   = int32_t(q - 128 * d);
+      v.du[p][l]    = int32_t(du);
+      v.tim_y[p][l] = int32_t(data ? yu : q);
+    }
+  }
+}
+
+void Model::State::stage_output(const RxVector& v) {
+  rx_valid = true;
+  for (int p = 0; p < kPairs; ++p) {
+    for (int l = 0; l < lanes; ++l) {
+      rx_soft[p][l] = int16_t(v.q[p][l]);
+      rx_dec[p][l]  = v.idx[p][l];
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Port cycle: loops, statistics, events, timing detector
+// ----------------------------------------------------------------------------
+
+void Model::State::stage_report(RxVector& v) {
+  const bool adapt = training_or_data(v.mode);
+  for (int p = 0; p < kPairs; ++p) {
+    const uint8_t bit = uint8_t(1u << p);
+
+    if (adapt && !v.flagged[p]) {
+      if (blw_en()) {
+        int64_t sum = 0;
+        for (int l = 0; l < lanes; ++l) sum += v.err[p][l];
+        bool hit = false;
+        blw_state[p] = sat_s(blw_state[p] + floor_shift(sum * 64, blw_shift()), 24, hit);
+        if (hit) v.sat_cond[p] = true;
+      }
+      int64_t acc = mse_acc[p];
+      for (int l = 0; l < lanes; ++l) {
+        int64_t e = v.err[p][l];
+        if (e < -2048) e = -2048;
+        if (e > 2047) e = 2047;
+        acc += floor_shift(((e * e) << 8) - acc, 11);
+      }
+      mse_acc[p] = uint32_t(acc);
+    }
+
+    if (v.missing[p] && v.mode != kModeOff) events.pair[kCntAdcMiss] |= bit;
+    if (v.clip[p])          events.pair[kCntClip]    |= bit;
+    if (v.impulse_event[p]) events.pair[kCntImpulse] |= bit;
+    if (v.sat_cond[p])      events.pair[kCntSatCond] |= bit;
+    if (v.sat_echo[p])      events.pair[kCntSatEcho] |= bit;
+    if (v.sat_next[p])      events.pair[kCntSatNext] |= bit;
+    if (v.sat_ffe[p])       events.pair[kCntSatFfe]  |= bit;
+
+    // Mueller-Muller detector, lane 0 against the last symbol of the previous vector
+    int64_t zp = 0;
+    int64_t y_prev = prev_y[p];
+    int64_t d_prev = prev_d[p];
+    for (int l = 0; l < lanes; ++l) {
+      const int64_t y = v.tim_y[p][l];
+      const int64_t d = v.du[p][l];
+      zp += y * d_prev - y_prev * d;
+      y_prev = y;
+      d_prev = d;
+    }
+    v.zp[p]     = adapt ? zp : 0;
+    v.frozen[p] = v.flagged[p] || prev_flagged[p];
+    prev_y[p]       = int32_t(y_prev);
+    prev_d[p]       = int32_t(d_prev);
+    prev_flagged[p] = v.flagged[p];
+  }
+}
+
+// ============================================================================
+// Timing loop
+// ============================================================================
+
+void Model::State::stage_timing(RxVector& v, bool master) {
+  if (!tim_en() || !training_or_data(v.mode)) return;
+
+  int     unfrozen = 0;
+  int64_t sum      = 0;
+  for (int p = 0; p < kPairs; ++p) {
+    if (v.frozen[p]) continue;
+    ++unfrozen;
+    sum += v.zp[p];
+  }
+  const int64_t avg = floor_shift(sum * kAvgWeight[unfrozen], 8);
+
+  bool hit = false;
+  int64_t next_integrator = integrator;
+  if (!master) next_integrator = sat_s(integrator + floor_shift(avg, ki_shift()), 32, hit);
+  const int64_t next_common = sat_s(phase_common + floor_shift(avg, kp_shift()) + next_integrator, 32, hit);
+  int64_t next_offset[kPairs];
+  for (int p = 0; p < kPairs; ++p) {
+    next_offset[p] = offset[p];
+    if (!v.frozen[p]) next_offset[p] = sat_s(offset[p] + floor_shift(v.zp[p], ko_shift()), 32, hit);
+  }
+
+  const int64_t limit = 1024 * int64_t(loss_limit());
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t before = unwrapped_code(phase_common, offset[p]);
+    const int64_t after  = unwrapped_code(next_common, next_offset[p]);
+    const bool was_lost = before < -limit || before > limit;
+    const bool is_lost  = after < -limit || after > limit;
+    v.tim_loss[p] = is_lost && !was_lost;
+  }
+  v.tim_sat = hit;
+
+  integrator   = next_integrator;
+  phase_common = next_common;
+  for (int p = 0; p < kPairs; ++p) offset[p] = next_offset[p];
+}
+
+void Model::State::stage_timing_report(const RxVector& v) {
+  for (int p = 0; p < kPairs; ++p) {
+    if (v.tim_loss[p]) events.pair[kCntTimingLoss] |= uint8_t(1u << p);
+  }
+  if (v.tim_sat) events.tim_sat = true;
+}
+
+uint16_t Model::State::phase_word(int pair) const {
+  const uint32_t sum = uint32_t(phase_common) + uint32_t(offset[pair]);
+  return uint16_t((sum >> 12) & 0x3FF);
+}
+
+}  // namespace dk

@@ -1,0 +1,410 @@
+// ============================================================================
+// model_state.h : internal state of the dk_dsp reference model
+// ============================================================================
+
+#ifndef DK_MODEL_STATE_H
+#define DK_MODEL_STATE_H
+
+#include <cstdint>
+#include <cstring>
+
+#include "dk_model.h"
+#include "thp_model.h"
+
+namespace dk {
+
+// ============================================================================
+// Arithmetic helpers
+// ============================================================================
+
+inline int64_t floor_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  if (shift >= 63) return value < 0 ? -1 : 0;
+  const int64_t div = int64_t(1) << shift;
+  int64_t q = value / div;
+  if ((value % div) != 0 && value < 0) q -= 1;
+  return q;
+}
+
+inline int64_t round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  return floor_shift(value + (int64_t(1) << (shift - 1)), shift);
+}
+
+inline int64_t wrap_s(int64_t value, int width) {
+  const uint64_t mask = (uint64_t(1) << width) - 1;
+  uint64_t bits = uint64_t(value) & mask;
+  if (bits >> (width - 1)) bits |= ~mask;
+  return int64_t(bits);
+}
+
+inline int64_t sat_s(int64_t value, int width, bool& hit) {
+  const int64_t max_value = (int64_t(1) << (width - 1)) - 1;
+  const int64_t min_value = -(int64_t(1) << (width - 1));
+  if (value > max_value) { hit = true; return max_value; }
+  if (value < min_value) { hit = true; return min_value; }
+  return value;
+}
+
+inline int64_t sat_u(int64_t value, int width, bool& hit) {
+  const int64_t max_value = (int64_t(1) << width) - 1;
+  if (value > max_value) { hit = true; return max_value; }
+  if (value < 0) { hit = true; return 0; }
+  return value;
+}
+
+// ============================================================================
+// Constants
+// ============================================================================
+
+enum Mode { kModeOff = 0, kModeQuiet = 1, kModeTrain = 2, kModeData = 3 };
+enum Rate { kRate10G = 0, kRate5G = 1, kRate2G5 = 2, kRateNone = 3 };
+
+constexpr int kFfeTaps      = 24;
+constexpr int kAggressors   = 3;
+constexpr int kHistSize     = 512;   // power of two, above the deepest read
+constexpr int kFfeLineSize  = 32;    // power of two, above taps plus lanes
+constexpr int kRxSlots      = 32;    // in-flight receive vectors
+constexpr int kTxSlots      = 16;    // in-flight transmit vectors
+constexpr int kOffSlots     = 32;    // in-flight off-strobe events
+
+// receive stage ages in clocks after the ADC strobe
+constexpr int kAgeGainRead   = 1;
+constexpr int kAgeGainWrite  = 3;
+constexpr int kAgeDc         = 4;
+constexpr int kAgeBlwRead    = 5;
+constexpr int kAgeFfeRead    = 9;
+constexpr int kAgeOutput     = 19;   // output register loads at the end
+constexpr int kAgeReport     = 20;
+constexpr int kAgeTimWrite   = 23;
+constexpr int kAgeTimReport  = 24;
+
+constexpr int kThpLatency    = 4;
+constexpr int kReadyDelay    = 64;
+constexpr int kEventDelayOff = 20;
+
+// register offsets
+constexpr uint32_t kRegId           = 0x000;
+constexpr uint32_t kRegBuild        = 0x004;
+constexpr uint32_t kRegStatus       = 0x008;
+constexpr uint32_t kRegCtrl         = 0x00C;
+constexpr uint32_t kRegCommit       = 0x010;
+constexpr uint32_t kRegLoopStep     = 0x014;
+constexpr uint32_t kRegTimStep      = 0x018;
+constexpr uint32_t kRegLoopStepLive = 0x01C;
+constexpr uint32_t kRegTimStepLive  = 0x020;
+constexpr uint32_t kRegAgcTarget    = 0x024;
+constexpr uint32_t kRegImpCfg       = 0x028;
+constexpr uint32_t kRegTimLimit     = 0x02C;
+constexpr uint32_t kRegMseTarget    = 0x030;
+constexpr uint32_t kRegCoefAddr     = 0x040;
+constexpr uint32_t kRegCoefWdata    = 0x044;
+constexpr uint32_t kRegCoefRdata    = 0x048;
+constexpr uint32_t kRegCoefCmd      = 0x04C;
+constexpr uint32_t kRegIrqStatus    = 0x050;
+constexpr uint32_t kRegIrqEnable    = 0x054;
+constexpr uint32_t kRegUnderrunCnt  = 0x060;
+constexpr uint32_t kRegLoadErrCnt   = 0x064;
+constexpr uint32_t kRegTimSatCnt    = 0x068;
+constexpr uint32_t kRegPairBase     = 0x100;
+constexpr uint32_t kRegPairStride   = 0x040;
+
+constexpr uint32_t kIdValue         = 0x444B0100u;
+constexpr uint32_t kLoopStepReset   = 0x000A1008u;
+constexpr uint32_t kTimStepReset    = 0x000E140Cu;
+constexpr uint32_t kAgcTargetReset  = 0x00000640u;
+constexpr uint32_t kImpCfgReset     = 0x00400000u;
+constexpr uint32_t kTimLimitReset   = 0x00000002u;
+constexpr uint32_t kMseTargetReset  = 0x00000D9Au;
+
+// implemented bits of the writable registers
+constexpr uint32_t kMaskCtrl        = 0x0000000Fu;
+constexpr uint32_t kMaskLoopStep    = 0x000F1F0Fu;
+constexpr uint32_t kMaskTimStep     = 0x001F1F1Fu;
+constexpr uint32_t kMaskAgcTarget   = 0x0000FFFFu;
+constexpr uint32_t kMaskImpCfg      = 0xFFFF03FFu;
+constexpr uint32_t kMaskTimLimit    = 0x00000007u;
+constexpr uint32_t kMaskMseTarget   = 0x00FFFFFFu;
+constexpr uint32_t kMaskCoefAddr    = 0x80001FFFu;
+constexpr uint32_t kMaskIrq         = 0x000000FFu;
+
+// interrupt status bits
+constexpr uint32_t kIrqAdcMissing   = 1u << 0;
+constexpr uint32_t kIrqAdcOffstrobe = 1u << 1;
+constexpr uint32_t kIrqUnderrun     = 1u << 2;
+constexpr uint32_t kIrqLoadError    = 1u << 3;
+constexpr uint32_t kIrqIncomplete   = 1u << 4;
+constexpr uint32_t kIrqRateRefused  = 1u << 5;
+constexpr uint32_t kIrqTimingLoss   = 1u << 6;
+constexpr uint32_t kIrqSaturation   = 1u << 7;
+
+// per-pair counters, in register order
+enum PairCounter {
+  kCntSatCond = 0, kCntSatEcho, kCntSatNext, kCntSatFfe, kCntClip,
+  kCntImpulse, kCntAdcMiss, kCntAdcOff, kCntTimingLoss, kPairCounters
+};
+
+// ============================================================================
+// Records
+// ============================================================================
+
+// events reported to the registers in one cycle
+struct Events {
+  uint8_t pair[kPairCounters];   // bit per pair
+  bool    underrun;
+  bool    load_error;
+  bool    incomplete;
+  bool    rate_refused;
+  bool    tim_sat;
+};
+
+struct TxEvents {
+  bool underrun;
+  bool load_error;
+  bool incomplete;
+  bool rate_refused;
+};
+
+struct RxVector {
+  int64_t cycle;
+  int     mode;
+
+  int32_t adc[kPairs][kMaxLanes];
+  int32_t y[kPairs][kMaxLanes];
+  int32_t z[kPairs][kMaxLanes];
+  int32_t canc[kPairs][kMaxLanes];
+  int64_t replica[kPairs][kMaxLanes];   // echo plus the three NEXT replicas
+  int32_t q[kPairs][kMaxLanes];
+  int32_t yu[kPairs][kMaxLanes];
+  int32_t du[kPairs][kMaxLanes];
+  int32_t tim_y[kPairs][kMaxLanes];
+  int32_t err[kPairs][kMaxLanes];
+  uint8_t idx[kPairs][kMaxLanes];
+
+  bool missing[kPairs];
+  bool clip[kPairs];
+  bool impulse_event[kPairs];
+  bool flagged[kPairs];
+  bool sat_cond[kPairs];
+  bool sat_echo[kPairs];
+  bool sat_next[kPairs];
+  bool sat_ffe[kPairs];
+
+  int64_t zp[kPairs];
+  bool    frozen[kPairs];
+  bool    tim_loss[kPairs];
+  bool    tim_sat;
+};
+
+struct TxVector {
+  int64_t cycle;
+  int     dac_delay;
+  int16_t code[kPairs][kMaxLanes];
+};
+
+struct OffEvent {
+  int64_t cycle;
+  uint8_t mask;
+};
+
+// ============================================================================
+// Model state
+// ============================================================================
+
+struct Model::State {
+  explicit State(bool ap);
+
+  // build
+  bool ap_build;
+  int  lanes;
+  int  echo_taps;
+  int  next_taps;
+
+  // reset synchronizer
+  bool sync1;
+  bool sync2;
+
+  // control
+  int64_t cycle;            // cycles since the first cycle out of reset
+  int     rate;
+  int     new_rate;
+  int     mode;
+  int     strobe_count;
+  bool    flush_now;
+  int     last_rate_sample;
+
+  // transmit
+  int16_t     shadow[kPairs][48];
+  uint64_t    shadow_valid[kPairs];
+  int64_t     last_change[kPairs];
+  bool        new_set;
+  ThpSet      live[kPairs];
+  ThpPrecoder precoder[kPairs];
+  bool        full_retrain;
+  TxEvents    tx_events;        // reported in the next cycle
+  TxVector    tx[kTxSlots];
+  int         tx_head;
+  int         tx_count;
+
+  // transmit history, newest at hist_pos
+  int32_t hist[kPairs][kHistSize];
+  int     hist_pos;
+
+  // conditioning loops
+  uint16_t hold_count[kPairs];
+  int64_t  gain_state[kPairs];
+  int64_t  dc_state[kPairs];
+  int64_t  blw_state[kPairs];
+
+  // cancellers: stored words and filter bits
+  int32_t echo_word[kPairs][256];
+  int32_t echo_filt[kPairs][256];
+  int32_t next_word[kPairs][kAggressors][64];
+  int32_t next_filt[kPairs][kAggressors][64];
+
+  // equalizer
+  int32_t ffe_word[kPairs][kFfeTaps];
+  int32_t ffe_filt[kPairs][kFfeTaps];
+  int32_t ffe_line[kPairs][kFfeLineSize];
+  int     ffe_pos;
+
+  // slicer statistics
+  uint32_t mse_acc[kPairs];
+
+  // timing
+  int64_t phase_common;
+  int64_t integrator;
+  int64_t offset[kPairs];
+  int32_t prev_y[kPairs];
+  int32_t prev_d[kPairs];
+  bool    prev_flagged[kPairs];
+
+  // receive pipeline
+  RxVector rx[kRxSlots];
+  int      rx_head;
+  int      rx_count;
+  OffEvent off[kOffSlots];
+  int      off_head;
+  int      off_count;
+
+  // registers
+  uint32_t ctrl;
+  uint32_t loop_step;
+  uint32_t loop_step_live;
+  uint32_t tim_step;
+  uint32_t tim_step_live;
+  uint32_t agc_target;
+  uint32_t imp_cfg;
+  uint32_t tim_limit;
+  uint32_t mse_target;
+  uint32_t coef_addr;
+  uint32_t coef_wdata;
+  uint32_t coef_rdata;
+  bool     coef_armed;
+  bool     commit_pending;
+  uint32_t irq_status;
+  uint32_t irq_enable;
+  uint16_t underrun_cnt;
+  uint16_t load_err_cnt;
+  uint16_t tim_sat_cnt;
+  uint16_t pair_cnt[kPairs][kPairCounters];
+
+  // APB slave
+  bool     apb_busy;
+  bool     apb_write;
+  uint32_t apb_offset;
+  uint32_t apb_wdata;
+  uint8_t  apb_strb;
+  bool     apb_err;
+  bool     apb_read_issued;
+  int64_t  apb_read_return;
+
+  // coefficient bus, one write and one read in flight at most
+  bool     bus_write_valid;
+  int64_t  bus_write_cycle;
+  uint32_t bus_write_addr;
+  uint32_t bus_write_data;
+  bool     bus_read_valid;
+  int64_t  bus_read_sample;
+  uint32_t bus_read_addr;
+  uint32_t bus_read_data;
+
+  // output registers
+  bool     dac_valid;
+  int16_t  dac_data[kPairs][kMaxLanes];
+  bool     rx_valid;
+  int16_t  rx_soft[kPairs][kMaxLanes];
+  uint8_t  rx_dec[kPairs][kMaxLanes];
+  bool     irq;
+  bool     pready;
+  uint32_t prdata;
+  bool     pslverr;
+
+  // scratch
+  Events events;
+
+  // top
+  void reset();
+  void step(const PortsIn& in);
+  PortsOut outputs() const;
+
+  // control and transmit
+  int  strobe_period(int r) const;
+  bool rate_supported(int r) const;
+  bool strobe_now() const { return !flush_now && strobe_count == 0; }
+  bool set_ready(int pair) const;
+  void flush_clear();
+  void transmit_strobe(const PortsIn& in);
+  void transmit_stages();
+  void load_word(const PortsIn& in);
+
+  // receive and timing
+  void receive_capture(const PortsIn& in);
+  void receive_stages(const PortsIn& in);
+  void stage_gain_read(RxVector& v);
+  void stage_gain_write(RxVector& v);
+  void stage_dc(RxVector& v);
+  void stage_blw_read(RxVector& v);
+  void stage_ffe(RxVector& v);
+  void stage_output(const RxVector& v);
+  void stage_report(RxVector& v);
+  void stage_timing(RxVector& v, bool master);
+  void stage_timing_report(const RxVector& v);
+  int64_t replica_sum(const int32_t* filt, int taps, int source, int lane) const;
+
+  // registers and coefficient bus
+  bool     bus_mapped(uint32_t addr) const;
+  uint32_t bus_read(uint32_t addr) const;
+  void     bus_write(uint32_t addr, uint32_t data);
+  void     bus_sample();
+  void     bus_apply();
+  bool     reg_mapped(uint32_t offset) const;
+  bool     reg_read_only(uint32_t offset) const;
+  uint32_t reg_read(uint32_t offset) const;
+  void     reg_write(uint32_t offset, uint32_t wdata, uint8_t strb);
+  bool     apb_cycle(const PortsIn& in);
+  void     commit_strobe();
+  void     count_events();
+  uint32_t build_word() const;
+  uint32_t snr_margin(int pair) const;
+  uint16_t phase_word(int pair) const;
+
+  // live configuration
+  bool agc_en() const { return ctrl & 1u; }
+  bool dc_en() const { return (ctrl >> 1) & 1u; }
+  bool blw_en() const { return (ctrl >> 2) & 1u; }
+  bool tim_en() const { return (ctrl >> 3) & 1u; }
+  int  agc_shift() const { return loop_step_live & 0xF; }
+  int  dc_shift() const { return (loop_step_live >> 8) & 0x1F; }
+  int  blw_shift() const { return (loop_step_live >> 16) & 0xF; }
+  int  kp_shift() const { return tim_step_live & 0x1F; }
+  int  ki_shift() const { return (tim_step_live >> 8) & 0x1F; }
+  int  ko_shift() const { return (tim_step_live >> 16) & 0x1F; }
+  int  imp_thresh() const { return imp_cfg & 0x3FF; }
+  int  imp_hold() const { return (imp_cfg >> 16) & 0xFFFF; }
+  int  loss_limit() const { return tim_limit > 4 ? 4 : int(tim_limit); }
+};
+
+}  // namespace dk
+
+#endif
