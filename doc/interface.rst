@@ -88,7 +88,9 @@ cycle. It is not a strobe cycle, and at its end every pipeline valid bit
 clears, so vectors still in flight produce no further output, loop update or
 event. The transmit histories, the precoder state, the FFE delay line, the
 timing detector's previous samples and the impulse hang-over counter clear at
-the same time. Coefficients and loop states are kept. The new rate applies
+the same time. Coefficients and loop states are kept. In the flush cycle
+``dac_valid_o`` is low, ``rx_valid_o`` still shows a vector that reached the
+receive output register in the strobe cycle, and no event is reported. The new rate applies
 from the cycle after the flush cycle, which is a strobe cycle.
 
 An unsupported rate (code 3, or 10G in the ap build) is refused: the current
@@ -264,10 +266,13 @@ the precoder saturates: every sum is taken modulo the stated power of two.
 
 The recursion is exact THP, ``X(z) B(z) = E(z)`` up to the rounding error,
 whenever the fold count stays in [-8, 7]. That holds whenever
-``sum |bk| <= 12``. Rounding adds an error ``r[n]`` with ``|r| <= 1/64``
-filtered by ``1 / N(z)``. The partner therefore sees
-``x * b = e + r * h``, where ``h`` is the impulse response of ``1 / N(z)``,
-bounded by ``(1/64) * sum |h|``.
+``sum |bk| <= 12``. Two roundings perturb it, and both pass through
+``1 / N(z)``: the rounding of ``U`` to the DAC grid (at most 1/64 per symbol)
+and the rounding of the ``Ck`` (``|dk| <= 2^-14`` each, acting on codes of at
+most 16). The partner therefore sees ``x * b = e + err`` with
+``|err| <= sum |h| * (1/64 + 16 * sum |dk|)``, where ``h`` is the impulse
+response of ``1 / N(z)``. For ``|b1|`` near 2 the roots of ``N(z)`` approach
+the unit circle and this error grows (Disko-DSP Known Issues, section 3).
 
 The precoder state (``X`` and ``E`` history) is zero after reset, at every
 DATA entry and at a flush. Outside DATA it stays zero.
@@ -400,12 +405,12 @@ Let ``x_q[m]`` be the DAC code of symbol ``m`` of pair ``q``, with
 ``x_q[m] = 0`` for symbols sent before the last reset or flush. For receive
 symbol ``n`` of pair ``p`` the replicas are::
 
-   echo[n]    = sat20((sum(k = 0 .. Te-1) Fe[k] * x_p[n + 6 - k] + 2^9) >>> 10)
-   next_j[n]  = sat20((sum(k = 0 .. Tn-1) Fn_j[k] * x_q(j)[n + 6 - k] + 2^9) >>> 10)
+   echo[n]    = sat20((sum(k = 0 .. Te-1) Fe[k] * x_p[n + 6 - k] + 2^11) >>> 12)
+   next_j[n]  = sat20((sum(k = 0 .. Tn-1) Fn_j[k] * x_q(j)[n + 6 - k] + 2^11) >>> 12)
 
 ``Te`` and ``Tn`` are the echo and NEXT tap counts of the build. ``Fe`` and
-``Fn`` are the top 16 bits (the filter bits) of the 24-bit stored
-coefficients, in units of ``2^-14`` ADC LSB per DAC code step. The replicas
+``Fn`` are the top 18 bits (the filter bits) of the 26-bit stored
+coefficients, in units of ``2^-16`` ADC LSB per DAC code step. The replicas
 are in units of 1/16 ADC LSB. The canceller
 window leads the receive symbol by 6 transmit symbols, so the leading echo of a
 symbol newer than ``n`` stays inside the window for any phase movement up to
@@ -636,8 +641,8 @@ NEXT taps 32 to 63 in the ap build.
    ================================  ======  ==========================================
    Word address                      Bits    Content
    ================================  ======  ==========================================
-   p*0x400 + 0x000 + k  (k < 256)    24 s    Echo tap k
-   p*0x400 + 0x100 + 0x40*j + k      24 s    NEXT canceller j (0 to 2), tap k (k < 64)
+   p*0x400 + 0x000 + k  (k < 256)    26 s    Echo tap k
+   p*0x400 + 0x100 + 0x40*j + k      26 s    NEXT canceller j (0 to 2), tap k (k < 64)
    p*0x400 + 0x1C0 + k  (k < 24)     28 s    FFE tap k
    p*0x400 + 0x200 + k  (1..48)      16 s    Precoder shadow tap k
    p*0x400 + 0x240                   24 u    AGC gain state GA
@@ -668,8 +673,12 @@ except:
 * while the block is in reset (it is low),
 * an access to ``COEF_CMD`` with a read command, which waits until the bus read
   data is in ``COEF_RDATA``,
-* an access to ``COEF_ADDR``, ``COEF_WDATA`` or ``COEF_CMD`` while a committed
-  coefficient write has not yet been issued on the bus.
+* an access to ``COEF_ADDR``, ``COEF_WDATA`` or ``COEF_CMD`` whose setup cycle
+  falls while a committed coefficient write is pending, that is from the cycle
+  after the ``COMMIT`` access up to and including the commit strobe. Such an
+  access completes in the second cycle after the commit strobe at the
+  earliest (a ``COEF_CMD`` read issues its bus read in the cycle after the
+  commit strobe).
 
 The access is decoded in its setup cycle (``psel_i`` high, ``penable_i``
 low), and ``prdata_o``, ``pslverr_o`` and ``pready_o`` come from registers.

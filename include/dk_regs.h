@@ -231,8 +231,8 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_THP_TAPS               48u
 
 /* stored word widths, sign-extended on reads (AGC gain zero-extended) */
-#define DK_CBUS_ECHO_BITS         24u
-#define DK_CBUS_NEXT_BITS         24u
+#define DK_CBUS_ECHO_BITS         26u
+#define DK_CBUS_NEXT_BITS         26u
 #define DK_CBUS_FFE_BITS          28u
 #define DK_CBUS_THP_BITS          16u
 #define DK_CBUS_AGC_GAIN_BITS     24u

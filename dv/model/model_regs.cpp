@@ -71,11 +71,11 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
   const int      pair  = int(addr >> 10);
   const uint32_t local = addr & 0x3FF;
   if (local < 0x100) {
-    const int32_t word = int32_t(wrap_s(data, 24));
+    const int32_t word = int32_t(wrap_s(data, 26));
     echo_word[pair][local] = word;
     echo_filt[pair][local] = int32_t(floor_shift(word, 8));
   } else if (local < 0x1C0) {
-    const int32_t word = int32_t(wrap_s(data, 24));
+    const int32_t word = int32_t(wrap_s(data, 26));
     const int j = int((local - 0x100) >> 6);
     const int k = int(local & 0x3F);
     next_word[pair][j][k] = word;

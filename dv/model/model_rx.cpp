@@ -124,10 +124,10 @@ void Model::State::stage_gain_read(RxVector& v) {
 
       int64_t total = 0;
       bool echo_hit = false;
-      total += sat_s(round_shift(replica_sum(echo_filt[p], echo_taps, p, l), 10), 20, echo_hit);
+      total += sat_s(round_shift(replica_sum(echo_filt[p], echo_taps, p, l), 12), 20, echo_hit);
       bool next_hit = false;
       for (int j = 0; j < kAggressors; ++j) {
-        total += sat_s(round_shift(replica_sum(next_filt[p][j], next_taps, aggressor(p, j), l), 10), 20, next_hit);
+        total += sat_s(round_shift(replica_sum(next_filt[p][j], next_taps, aggressor(p, j), l), 12), 20, next_hit);
       }
       v.replica[p][l] = total;
       if (echo_hit) v.sat_echo[p] = true;

@@ -31,9 +31,9 @@ module dk_canc_fir
   // ==========================================================================
 
   localparam int unsigned ProdWidth  = DacWidth + CancFiltWidth;
-  localparam int unsigned RepShift   = 10;
+  localparam int unsigned RepShift   = 12;
 
-  // The sum is at most Taps * 2^24 plus the rounding constant in magnitude,
+  // The sum is at most Taps * 2^26 plus the rounding constant in magnitude,
   // which fits with one sign bit. Short trees are widened so that the
   // saturation check keeps a guard bit.
   localparam int unsigned TreeWidth  = ProdWidth + $clog2(Taps);

@@ -59,7 +59,7 @@ package dk_pkg;
   localparam int unsigned PhaseWidth     = 10;
 
   // coefficient storage: filter bits on top, guard bits below
-  localparam int unsigned CancFiltWidth  = 16;
+  localparam int unsigned CancFiltWidth  = 18;
   localparam int unsigned CancGuardWidth = 8;
   localparam int unsigned CancCoefWidth  = CancFiltWidth + CancGuardWidth;
   localparam int unsigned FfeFiltWidth   = 20;
