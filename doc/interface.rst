@@ -524,12 +524,19 @@ offsets ``OF[p]``, all 32-bit two's complement in units of ``2^-12`` phase code
 ``u`` the number of unfrozen pairs and ``K = {0, 256, 128, 85, 64}``::
 
    avg   = (sum over unfrozen pairs zp) * K[u] >>> 8
-   IN   <= sat32(IN + (avg >>> KI_SHIFT))           slave mode only
-   PH   <= sat32(PH + (avg >>> KP_SHIFT) + IN')
-   OF[p]<= sat32(OF[p] + (zp >>> KO_SHIFT))         unfrozen pairs only
+   IN   <= sat32(IN + rnd(avg, KI_SHIFT))            slave mode only
+   PH   <= sat32(PH + rnd(avg, KP_SHIFT) + IN')
+   OF[p]<= sat32(OF[p] + rnd(zp - avg, KO_SHIFT))    unfrozen pairs only
+
+``rnd(v, s)`` is ``(v + 2^(s-1)) >>> s`` for ``s > 0`` and ``v`` for
+``s = 0``, a shift rounded half up. A floor shift would bias the integrator
+by half an LSB per vector, which the loop could only cancel with a standing
+phase error.
 
 ``IN'`` is the integrator after this update (unchanged in master mode,
-``master_i`` high). The loop state of vector ``w`` is written at the end of
+``master_i`` high). The offsets follow only the difference between a pair's
+error and the average, so the common phase and the offsets cannot drift
+against each other while their sum stays put. The loop state of vector ``w`` is written at the end of
 cycle ``c_adc(w) + 23``, and ``TIM_EN``, the shifts, ``TIM_LIMIT`` and
 ``master_i`` are read in that cycle. The loop updates once per vector when ``TIM_EN`` is set and
 the vector's mode is TRAIN or DATA. A saturation raises the ``tim_sat`` event.

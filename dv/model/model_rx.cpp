@@ -322,12 +322,12 @@ void Model::State::stage_timing(RxVector& v, bool master) {
 
   bool hit = false;
   int64_t next_integrator = integrator;
-  if (!master) next_integrator = sat_s(integrator + floor_shift(avg, ki_shift()), 32, hit);
-  const int64_t next_common = sat_s(phase_common + floor_shift(avg, kp_shift()) + next_integrator, 32, hit);
+  if (!master) next_integrator = sat_s(integrator + round_shift(avg, ki_shift()), 32, hit);
+  const int64_t next_common = sat_s(phase_common + round_shift(avg, kp_shift()) + next_integrator, 32, hit);
   int64_t next_offset[kPairs];
   for (int p = 0; p < kPairs; ++p) {
     next_offset[p] = offset[p];
-    if (!v.frozen[p]) next_offset[p] = sat_s(offset[p] + floor_shift(v.zp[p], ko_shift()), 32, hit);
+    if (!v.frozen[p]) next_offset[p] = sat_s(offset[p] + round_shift(v.zp[p] - avg, ko_shift()), 32, hit);
   }
 
   const int64_t limit = 1024 * int64_t(loss_limit());

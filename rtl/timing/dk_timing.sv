@@ -265,6 +265,15 @@ module dk_timing
   logic signed [ExtWidth-1:0] offset_step [NumPairs];
   logic signed [ExtWidth-1:0] offset_sum [NumPairs];
 
+  // Loop steps round half up. A floor shift biases the integrator by half an
+  // LSB per vector, which the loop can only cancel with a standing phase error.
+  function automatic logic signed [ExtWidth-1:0] step_of(input logic signed [ExtWidth-1:0] value,
+                                                         input logic [4:0] shift);
+    logic signed [ExtWidth-1:0] half;
+    half = (shift == '0) ? '0 : ExtWidth'(1) <<< (shift - 5'd1);
+    return (value + half) >>> shift;
+  endfunction
+
   // out of range when the bits above the accumulator's sign disagree with it
   function automatic logic acc_hit(input logic [ExtWidth-AccWidth:0] top);
     return !((&top) || !(|top));
@@ -285,11 +294,11 @@ module dk_timing
   // the clamp value is known from the step's sign before the sum is. The phase
   // sum is formed with the open and the clamped integrator in parallel.
   always_comb begin
-    integ_step = ExtWidth'(avg_q) >>> cfg_i.tim_ki_shift;
+    integ_step = step_of(ExtWidth'(avg_q), cfg_i.tim_ki_shift);
     if (master_i) begin
       integ_step = '0;
     end
-    phase_step = ExtWidth'(avg_q) >>> cfg_i.tim_kp_shift;
+    phase_step = step_of(ExtWidth'(avg_q), cfg_i.tim_kp_shift);
     integ_sum  = ExtWidth'(integ_q) + integ_step;
     integ_hit  = acc_hit(integ_sum[ExtWidth-1:AccWidth-1]);
     integ_cap  = ExtWidth'(integ_step[ExtWidth-1] ? AccMin : AccMax);
@@ -303,7 +312,8 @@ module dk_timing
     phase_d = acc_sat(phase_sum);
 
     for (int p = 0; p < NumPairs; p++) begin
-      offset_step[p] = ExtWidth'($signed(pair_err_q[p])) >>> cfg_i.tim_ko_shift;
+      offset_step[p] = step_of(ExtWidth'($signed(pair_err_q[p])) - ExtWidth'(avg_q),
+                               cfg_i.tim_ko_shift);
       offset_sum[p]  = ExtWidth'($signed(offset_q[p])) + offset_step[p];
       offset_hit[p]  = acc_hit(offset_sum[p][ExtWidth-1:AccWidth-1]);
       offset_d[p]    = acc_sat(offset_sum[p]);
