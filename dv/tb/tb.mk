@@ -1,0 +1,68 @@
+# ============================================================================
+# tb.mk : top-level testbench builds and test targets
+# ============================================================================
+
+TB_DIR    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+TB_ROOT   := $(abspath $(TB_DIR)/../..)
+BUILD_DIR ?= $(TB_ROOT)/build
+TB_BUILD  := $(abspath $(BUILD_DIR))
+
+# ============================================================================
+# Sources
+# ============================================================================
+
+TB_FLIST := $(TB_ROOT)/rtl/dk_dsp.f
+ifneq ($(wildcard $(TB_FLIST)),)
+TB_RTL_ARGS := -f $(TB_FLIST)
+TB_RTL_SRCS := $(addprefix $(TB_ROOT)/,$(shell grep -E '^[^-+/#]' $(TB_FLIST)))
+else
+TB_RTL_SRCS := $(TB_ROOT)/rtl/pkg/dk_pkg.sv \
+               $(filter-out %/dk_pkg.sv,$(sort $(shell find $(TB_ROOT)/rtl -name '*.sv')))
+TB_RTL_ARGS := $(TB_RTL_SRCS)
+endif
+
+TB_MODEL_MK := $(TB_ROOT)/dv/model/model.mk
+ifneq ($(wildcard $(TB_MODEL_MK)),)
+include $(TB_MODEL_MK)
+endif
+TB_MODEL_SRCS := $(if $(MODEL_SRCS),$(foreach s,$(MODEL_SRCS),$(if $(filter /%,$(s)),$(s),$(TB_ROOT)/$(s))),$(wildcard $(TB_ROOT)/dv/model/*.cpp))
+
+TB_SRCS := $(wildcard $(TB_DIR)/*.cpp)
+TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(TB_ROOT)/dv/model/*.h) $(TB_ROOT)/include/dk_regs.h
+
+TB_VERILATOR := verilator --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
+                --assert --x-assign unique --x-initial unique \
+                -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb
+
+# build name, ApBuild value
+define TB_BUILD_RULE
+$(TB_BUILD)/top_$(1)/Vtb: $(TB_RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_DIR)/tb.mk
+	@mkdir -p $(TB_BUILD)/top_$(1)
+	@rm -f $$@
+	@echo "verilator: top_$(1)"
+	@cd $(TB_ROOT) && $(TB_VERILATOR) -GApBuild=$(2) --Mdir $(TB_BUILD)/top_$(1) \
+	  -CFLAGS "-O2 -I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
+	  $(TB_RTL_ARGS) $(TB_SRCS) $(TB_MODEL_SRCS) > $(TB_BUILD)/top_$(1).log 2>&1 \
+	  || (tail -n 60 $(TB_BUILD)/top_$(1).log; exit 1)
+endef
+
+$(eval $(call TB_BUILD_RULE,full,0))
+$(eval $(call TB_BUILD_RULE,ap,1))
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+TB_RUNNER := python3 $(TB_ROOT)/dv/tests/run_tests.py --build-dir $(TB_BUILD) --jobs 2
+
+.PHONY: tb-build test-top test-long
+
+tb-build: $(TB_BUILD)/top_full/Vtb $(TB_BUILD)/top_ap/Vtb
+
+test-top:
+	-@$(MAKE) -k --no-print-directory -f $(TB_DIR)/tb.mk BUILD_DIR=$(TB_BUILD) tb-build
+	@$(TB_RUNNER) --target test-top
+
+test-long:
+	-@$(MAKE) -k --no-print-directory -f $(TB_DIR)/tb.mk BUILD_DIR=$(TB_BUILD) tb-build
+	@$(TB_RUNNER) --target test-long --long

@@ -1,0 +1,111 @@
+// ============================================================================
+// tb_case.cpp : channel case file reader
+// ============================================================================
+
+#include "tb_case.h"
+
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+namespace tb {
+
+// Responses are held from grid point 0 at -lead/osr symbols, in ADC LSB per
+// DAC code step. Every item is on one line, led by its keyword.
+bool CaseFile::load(const std::string& file, std::string& error) {
+  path = file;
+  std::ifstream stream(file);
+  if (!stream) {
+    error = "cannot open case file " + file;
+    return false;
+  }
+
+  int lead = 0;
+  bool have_snr = false;
+  bool have_delay = false;
+  std::string line;
+  auto values = [](std::istringstream& in, int count) {
+    std::vector<double> v(count);
+    for (double& x : v) in >> x;
+    return v;
+  };
+
+  while (std::getline(stream, line)) {
+    std::istringstream in(line);
+    std::string key;
+    if (!(in >> key) || key[0] == '#') continue;
+    if (key == "osr") {
+      in >> channel.osr;
+    } else if (key == "lead") {
+      in >> lead;
+    } else if (key == "echo" || key == "cable") {
+      int pair = 0;
+      int count = 0;
+      in >> pair >> count;
+      if (pair < 0 || pair >= kPairs) break;
+      (key == "echo" ? channel.echo[pair] : channel.cable[pair]).h = values(in, count);
+    } else if (key == "next") {
+      int victim = 0;
+      int aggressor = 0;
+      int count = 0;
+      in >> victim >> aggressor >> count;
+      if (victim < 0 || victim >= kPairs || aggressor < 0 || aggressor >= kPairs) break;
+      channel.next[victim][aggressor].h = values(in, count);
+    } else if (key == "noise") {
+      in >> channel.noise_rms;
+    } else if (key == "coef") {
+      std::string addr;
+      int64_t word = 0;
+      in >> addr >> word;
+      coef[static_cast<uint32_t>(std::strtoul(addr.c_str(), nullptr, 16))] = word;
+    } else if (key == "thp") {
+      int pair = 0;
+      int tap = 0;
+      int value = 0;
+      in >> pair >> tap >> value;
+      if (pair < 0 || pair >= kPairs || tap < 1 || tap > kThpTaps) break;
+      thp[pair][tap] = value;
+    } else if (key == "delay") {
+      int pair = 0;
+      in >> pair;
+      if (pair < 0 || pair >= kPairs) break;
+      in >> delay[pair];
+      have_delay = true;
+    } else if (key == "snr_ref") {
+      int pair = 0;
+      in >> pair;
+      if (pair < 0 || pair >= kPairs) break;
+      in >> snr_clean[pair] >> snr_noisy[pair];
+      have_snr = true;
+    } else {
+      error = "case file " + file + ": unknown item '" + key + "'";
+      return false;
+    }
+    if (in.fail()) {
+      error = "case file " + file + ": malformed '" + key + "' line";
+      return false;
+    }
+  }
+  if (!stream.eof()) {
+    error = "case file " + file + ": pair or tap out of range";
+    return false;
+  }
+
+  const double t0 = -static_cast<double>(lead) / channel.osr;
+  for (int p = 0; p < kPairs; ++p) {
+    channel.echo[p].t0 = t0;
+    channel.cable[p].t0 = t0;
+    for (int q = 0; q < kPairs; ++q) channel.next[p][q].t0 = t0;
+    if (channel.echo[p].empty() || channel.cable[p].empty()) {
+      error = "case file " + file + ": pair " + std::to_string(p) + " lacks an echo or cable response";
+      return false;
+    }
+  }
+  if (!have_snr || !have_delay || coef.empty()) {
+    error = "case file " + file + ": no snr_ref, delay or coef items";
+    return false;
+  }
+  return true;
+}
+
+}  // namespace tb

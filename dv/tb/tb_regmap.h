@@ -1,0 +1,95 @@
+// ============================================================================
+// tb_regmap.h : register and bus map used by the testbench
+// ============================================================================
+
+#ifndef TB_REGMAP_H
+#define TB_REGMAP_H
+
+#include <cstdint>
+
+namespace tb::reg {
+
+// ============================================================================
+// Global registers
+// ============================================================================
+
+constexpr uint16_t kId           = 0x000;
+constexpr uint16_t kBuild        = 0x004;
+constexpr uint16_t kStatus       = 0x008;
+constexpr uint16_t kCtrl         = 0x00C;
+constexpr uint16_t kCommit       = 0x010;
+constexpr uint16_t kLoopStep     = 0x014;
+constexpr uint16_t kTimStep      = 0x018;
+constexpr uint16_t kLoopStepLive = 0x01C;
+constexpr uint16_t kTimStepLive  = 0x020;
+constexpr uint16_t kAgcTarget    = 0x024;
+constexpr uint16_t kImpCfg       = 0x028;
+constexpr uint16_t kTimLimit     = 0x02C;
+constexpr uint16_t kMseTarget    = 0x030;
+constexpr uint16_t kCoefAddr     = 0x040;
+constexpr uint16_t kCoefWdata    = 0x044;
+constexpr uint16_t kCoefRdata    = 0x048;
+constexpr uint16_t kCoefCmd      = 0x04C;
+constexpr uint16_t kIrqStatus    = 0x050;
+constexpr uint16_t kIrqEnable    = 0x054;
+constexpr uint16_t kUnderrunCnt  = 0x060;
+constexpr uint16_t kLoadErrCnt   = 0x064;
+constexpr uint16_t kTimSatCnt    = 0x068;
+
+// ============================================================================
+// Pair registers
+// ============================================================================
+
+constexpr uint16_t pair_base(int p) { return static_cast<uint16_t>(0x100 + 0x40 * p); }
+
+constexpr uint16_t kSatCond   = 0x00;
+constexpr uint16_t kSatEcho   = 0x04;
+constexpr uint16_t kSatNext   = 0x08;
+constexpr uint16_t kSatFfe    = 0x0C;
+constexpr uint16_t kClipCnt   = 0x10;
+constexpr uint16_t kImpCnt    = 0x14;
+constexpr uint16_t kAdcMiss   = 0x18;
+constexpr uint16_t kAdcOff    = 0x1C;
+constexpr uint16_t kTlossCnt  = 0x20;
+constexpr uint16_t kMse       = 0x24;
+constexpr uint16_t kSnrMargin = 0x28;
+constexpr uint16_t kPhase     = 0x2C;
+
+// ============================================================================
+// Control fields and interrupt bits
+// ============================================================================
+
+constexpr uint32_t kCtrlAgc = 1u << 0;
+constexpr uint32_t kCtrlDc  = 1u << 1;
+constexpr uint32_t kCtrlBlw = 1u << 2;
+constexpr uint32_t kCtrlTim = 1u << 3;
+
+constexpr uint32_t kCoefAutoInc = 1u << 31;
+
+constexpr uint32_t kIrqAdcMissing   = 1u << 0;
+constexpr uint32_t kIrqAdcOffstrobe = 1u << 1;
+constexpr uint32_t kIrqUnderrun     = 1u << 2;
+constexpr uint32_t kIrqLoadError    = 1u << 3;
+constexpr uint32_t kIrqThpIncomplete = 1u << 4;
+constexpr uint32_t kIrqRateRefused  = 1u << 5;
+constexpr uint32_t kIrqTimingLoss   = 1u << 6;
+constexpr uint32_t kIrqSaturation   = 1u << 7;
+
+// ============================================================================
+// Coefficient bus word addresses
+// ============================================================================
+
+constexpr uint32_t echo_word(int p, int k)        { return 0x400u * p + k; }
+constexpr uint32_t next_word(int p, int j, int k) { return 0x400u * p + 0x100 + 0x40 * j + k; }
+constexpr uint32_t ffe_word(int p, int k)         { return 0x400u * p + 0x1C0 + k; }
+constexpr uint32_t thp_word(int p, int k)         { return 0x400u * p + 0x200 + k; }
+constexpr uint32_t agc_word(int p)                { return 0x400u * p + 0x240; }
+constexpr uint32_t dc_word(int p)                 { return 0x400u * p + 0x241; }
+constexpr uint32_t blw_word(int p)                { return 0x400u * p + 0x242; }
+constexpr uint32_t offset_word(int p)             { return 0x400u * p + 0x250; }
+constexpr uint32_t kPhaseWord = 0x1000;
+constexpr uint32_t kIntegWord = 0x1001;
+
+}  // namespace tb::reg
+
+#endif

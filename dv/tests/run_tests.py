@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : top-level test runner and figure report
+# ============================================================================
+
+import argparse
+import os
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
+
+# ============================================================================
+# Test list: name, build, seed, timeout in seconds
+# ============================================================================
+
+def test_list():
+    tests = []
+
+    def add(name, build="full", seed=1, timeout=300):
+        tests.append((name, build, seed, timeout))
+
+    for length in (30, 55, 100):
+        add(f"data_{length}m_10g", seed=10 + length)
+        add(f"data_{length}m_10g_noisy", seed=20 + length)
+    for length in (30, 55, 100):
+        for rate in ("5g", "2g5"):
+            add(f"data_{length}m_{rate}", seed=30 + length)
+            add(f"data_{length}m_{rate}_noisy", seed=40 + length)
+            add(f"ap_{length}m_{rate}", build="ap", seed=50 + length)
+            add(f"ap_{length}m_{rate}_noisy", build="ap", seed=60 + length)
+    add("latency_10g", seed=3)
+    add("fold_boundary", seed=4)
+    for name in ("tim_converge", "tim_converge_slave", "tim_wander", "tim_wrap", "tim_loss", "canc_lead"):
+        add(name, seed=5)
+    add("canc_rates", seed=6)
+    add("canc_rates_ap", build="ap", seed=6)
+    for name in ("adc_missing", "adc_offstrobe", "underrun", "load_faults", "load_in_data", "apb_unmapped"):
+        add(name, seed=7)
+    add("apb_unmapped_ap", build="ap", seed=7)
+    add("reset_midtraffic", seed=8)
+    add("reset_first_cycle", seed=8)
+    add("reset_first_cycle_ap", build="ap", seed=8)
+    add("reset_held_apb", seed=8)
+    add("rate_change", seed=8)
+    add("rate_change_ap", build="ap", seed=8)
+    for name in ("apb_protocol", "reg_reset_values", "commit_rates", "coef_rw", "coef_update_collision", "header_check"):
+        add(name, seed=9)
+    add("commit_b2b", seed=9)
+    for name in ("reg_reset_values_ap", "commit_rates_ap", "commit_b2b_ap", "coef_rw_ap", "header_check_ap"):
+        add(name, build="ap", seed=9)
+    return tests
+
+
+def read_known_fail():
+    known = {}
+    if os.path.exists(KNOWN_FAIL):
+        with open(KNOWN_FAIL) as f:
+            for line in f:
+                text, _, reason = line.partition("#")
+                name = text.strip()
+                if name:
+                    known[name] = reason.strip()
+    return known
+
+
+# ============================================================================
+# Running
+# ============================================================================
+
+def run_one(build_dir, test, long_run):
+    name, build, seed, timeout = test
+    exe = os.path.join(build_dir, f"top_{build}", "Vtb")
+    if long_run:
+        timeout *= 10
+    if not os.path.exists(exe):
+        return name, build, False, f"no {build} build at {exe}", [], 0.0
+    cmd = [exe, f"+test={name}", f"+seed={seed}", f"+cases={CASES}",
+           "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if long_run:
+        cmd.append("+long")
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        output = proc.stdout + proc.stderr
+        code = proc.returncode
+    except subprocess.TimeoutExpired as e:
+        output = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
+        output += f"\nRESULT FAIL {name}: timeout after {timeout} s"
+        code = -1
+    elapsed = time.time() - start
+
+    figures = [line.split(None, 1)[1] for line in output.splitlines() if line.startswith("FIGURE ")]
+    passed = code == 0 and f"RESULT PASS {name}" in output
+    reason = ""
+    if not passed:
+        fails = [line for line in output.splitlines() if line.startswith("RESULT FAIL")]
+        if fails:
+            reason = fails[-1].split(":", 1)[-1].strip()
+        else:
+            tail = [line for line in output.splitlines() if line.strip()][-3:]
+            reason = f"exit code {code}: " + " | ".join(tail)
+    log_dir = os.path.join(build_dir, "logs")
+    os.makedirs(log_dir, exist_ok=True)
+    with open(os.path.join(log_dir, f"{name}.log"), "w") as f:
+        f.write(" ".join(cmd) + "\n" + output)
+    return name, build, passed, reason, figures, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--long", action="store_true")
+    parser.add_argument("--target", default="test-top")
+    parser.add_argument("--only", nargs="*", help="run only these tests")
+    args = parser.parse_args()
+
+    tests = test_list()
+    if args.only:
+        tests = [t for t in tests if t[0] in args.only]
+        missing = set(args.only) - {t[0] for t in tests}
+        if missing:
+            print("unknown tests: " + " ".join(sorted(missing)))
+            return 2
+    known = read_known_fail()
+
+    passed = failed = xfail = 0
+    figure_lines = []
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, args.build_dir, t, args.long) for t in tests]
+        for future in futures:
+            name, build, ok, reason, figures, elapsed = future.result()
+            listed = name in known
+            if ok and not listed:
+                status = "PASS"
+                passed += 1
+            elif ok and listed:
+                status = "XPASS"
+                passed += 1
+            elif listed:
+                status = "XFAIL"
+                xfail += 1
+            else:
+                status = "FAIL"
+                failed += 1
+            line = f"{status:<6} {name:<28} {build:<4} {elapsed:6.1f} s"
+            if not ok:
+                line += f"  {reason}"
+            print(line, flush=True)
+            figure_lines += [f"  {args.target:<10} {fig}" for fig in figures]
+
+    print()
+    print("Measured figures (make target, test, figure, value, unit)")
+    for line in figure_lines:
+        print(line)
+    print()
+    print(f"{xfail} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
