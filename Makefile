@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test syn-thp clean
+.PHONY: all lint elab test mutants syn-thp clean
 
 all: lint elab test
 
@@ -46,6 +46,13 @@ elab-%:
 # unit tests first, then the top-level suite, whose runner prints the last line
 test: test-thp
 	@$(MAKE) --no-print-directory test-top
+
+# ============================================================================
+# Mutants: deliberate test bugs, each applied to a copy of rtl/
+# ============================================================================
+
+mutants:
+	bash dv/mutants/run.sh
 
 # ============================================================================
 # Synthesis
