@@ -489,7 +489,9 @@ Each pair keeps ``M``, 32-bit unsigned, reset 0. For every unflagged vector in
 TRAIN or DATA mode, lane 0 then lane 1::
 
    e  = clamp(err, -2048, 2047)
-   M <= M + (((e * e) << 8) - M) >>> 11
+   M <= M + ((((e * e) << 8) - M + 2^10) >>> 11)
+
+The step is rounded half up, so the estimate carries no bias from the shift.
 
 The MSE register reads ``M >> 8`` (24 bits, units of ``2^-14`` level squared).
 The SNR margin reads ``sat24s(MSE_TARGET - (M >> 8))``, positive while the MSE
@@ -552,8 +554,9 @@ no jump. ``phase_o`` shows the update of vector ``w`` from cycle
 The unwrapped phase of pair ``p`` is ``(PH + OF[p]) >>> 12`` computed in 33
 bits, in codes. Timing is lost on pair ``p`` when it lies outside
 ``[-1024 * L, 1024 * L]`` with ``L = min(TIM_LIMIT, 4)`` symbols. The
-``timing_loss`` event of the pair fires in the update that enters that
-condition.
+``timing_loss`` event of the pair fires in the loop update that enters that
+condition, judged on the state before and after that update. A bus write that
+moves the phase beyond the limit raises no event by itself.
 
 7 Latency and per-rate constants
 ================================
@@ -687,7 +690,9 @@ except:
   earliest (a ``COEF_CMD`` read issues its bus read in the cycle after the
   commit strobe).
 
-The access is decoded in its setup cycle (``psel_i`` high, ``penable_i``
+An access whose setup cycle falls while the block is in reset is never
+answered, so the master must begin its transfers in or after the first cycle
+out of reset. The access is decoded in its setup cycle (``psel_i`` high, ``penable_i``
 low), and ``prdata_o``, ``pslverr_o`` and ``pready_o`` come from registers.
 ``prdata_o`` carries the register value as it stood in the cycle before the
 completing cycle, and 0 for writes and errors. Outside a completing cycle it

@@ -272,7 +272,7 @@ void Model::State::stage_report(RxVector& v) {
         int64_t e = v.err[p][l];
         if (e < -2048) e = -2048;
         if (e > 2047) e = 2047;
-        acc += floor_shift(((e * e) << 8) - acc, 11);
+        acc += round_shift(((e * e) << 8) - acc, 11);
       }
       mse_acc[p] = uint32_t(acc);
     }

@@ -175,7 +175,7 @@ static void data_run(Bench& b, int length, int rate, bool noisy, bool ap_subset)
       if (r.mode != kData && r.mode != kTrain) continue;
       for (int l = 0; l < kLanes; ++l) {
         const int64_t e = std::max(-2048, std::min(2047, slice_data(r.soft[p][l]).error));
-        m += ((e * e * 256) - m) >> 11;
+        m += ((e * e * 256) - m + 1024) >> 11;  // rounded half up
       }
     }
     const uint32_t expect_mse = static_cast<uint32_t>(m >> 8) & 0xFFFFFF;

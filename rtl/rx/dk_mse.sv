@@ -22,10 +22,12 @@ module dk_mse
   // Estimator
   // ==========================================================================
 
-  // M + ((e*e << 8) - M) >>> 11 is formed as M - M[31:11] + (e*e >> 3) - borrow,
-  // where borrow is set when the low 11 bits of e*e << 8 are below those of M.
-  // It is the same value with one carry-propagate add per lane, which keeps
-  // both lanes of a 10G vector in one clock.
+  // M + ((e*e << 8) - M + 2^10) >>> 11 is formed as
+  // M - M[31:11] + (e*e >> 3) + e*e[2] - borrow, where the rounding half
+  // flips bit 10 of e*e << 8 and carries its bit 2 up, and borrow is set when
+  // the low 11 bits of that sum are below those of M. It is the same value with
+  // one carry-propagate add per lane, which keeps both lanes of a 10G vector
+  // in one clock.
   localparam int unsigned Decay    = 11;
   localparam int unsigned SqShift  = 8;
   localparam int unsigned LowWidth = Decay - SqShift;
@@ -38,9 +40,10 @@ module dk_mse
   always_comb begin
     acc_d = acc_q;
     for (int l = 0; l < Lanes; l++) begin
-      sq_low = {sq_i[l][LowWidth-1:0], SqShift'(0)};
+      sq_low = {~sq_i[l][LowWidth-1], sq_i[l][LowWidth-2:0], SqShift'(0)};
       borrow = sq_low < acc_d[Decay-1:0];
-      acc_d  = acc_d - (acc_d >> Decay) + AccWidth'(sq_i[l] >> LowWidth) - AccWidth'(borrow);
+      acc_d  = acc_d - (acc_d >> Decay) + AccWidth'(sq_i[l] >> LowWidth)
+             + AccWidth'(sq_i[l][LowWidth-1]) - AccWidth'(borrow);
     end
   end
 
