@@ -45,7 +45,7 @@ The table below lists the findings of the first review.
      - serious
      - No divergence baseline before the first snapshot or after a rate change. 10G coefficients kept at 2.5G.
      - Absolute MSE ceiling. A rate change flushes the delay lines. An unsupported rate is refused. Retrain request and snapshot invalidation belong to the supervisor.
-     - Rate refusal and flush built, ``rate_refused`` test. Retrain request and invalidation not built yet
+     - Rate refusal and flush built, ``rate_change``. Retrain request and invalidation not built yet
    * - R5
      - serious
      - Direct-form two-symbol precoder loop is 2.4 to 3.0 ns at the slow corner.

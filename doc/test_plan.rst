@@ -26,7 +26,8 @@ bit-exact model and with a double-precision direct-form precoder.
 ===========
 
 The table below lists the tests of ``make test``. The suite and the build of
-each test are defined in the test runner.
+each test are defined in the test runner. A name with the suffix ``_ap`` runs
+the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -44,16 +45,19 @@ each test are defined in the test runner.
    * - ``data_<length>m_<rate>``
      - DATA mode end to end on each channel model and rate of both builds,
        noise-free and with AWGN: bit-exact against the model, no symbol errors
-       on noise-free channels, slicer SNR beside the NumPy reference.
+       on noise-free channels, slicer SNR within 0.5 dB of the NumPy
+       reference, and the MSE and SNR margin registers against an estimator
+       run over the port values.
    * - ``latency_10g``
      - ADC port to PCS port latency at 10G, measured with a marker, failing
        above 28 clocks.
    * - ``fold_boundary``
      - Symbols at the modulo-fold boundary end to end, in the precoder and in
        the slicer.
-   * - ``tim_converge``, ``tim_wander``
-     - The timing loop in DATA mode converges from a phase offset and tracks a
-       bounded wander.
+   * - ``tim_converge``, ``tim_converge_slave``, ``tim_wander``
+     - The timing loop in DATA mode converges from a phase offset with a
+       bounded residual frequency error, in master and in slave mode, and
+       tracks a bounded wander.
    * - ``tim_wrap``
      - A pair's phase word crosses 1023/0 both ways and dithers on the
        boundary in DATA mode, bit-exact and with no SNR loss.
@@ -67,15 +71,19 @@ each test are defined in the test runner.
      - Converter and PCS port errors, their flags, counters and interrupts.
    * - ``load_faults``, ``load_in_data``
      - Load stream faults through the top, and no load accepted in DATA.
-   * - ``reset_midtraffic``, ``reset_first_cycle``
-     - Reset in mid-traffic, and an APB access, a load word and an ADC vector
-       in the first cycle after reset.
+   * - ``reset_midtraffic``, ``reset_first_cycle``, ``reset_held_apb``
+     - Reset in mid-traffic, an APB access, a load word and an ADC vector in
+       the first cycle after reset, and an access whose setup cycle falls in
+       reset.
+   * - ``rate_change``
+     - Rate changes of both builds with their flush cycle, and a refused rate.
    * - ``apb_protocol``, ``apb_unmapped``, ``reg_reset_values``
      - Back-to-back transfers, wait states, every PSLVERR case, PSTRB and
        register reset values.
-   * - ``commit_rates``, ``coef_rw``, ``coef_update_collision``
-     - Commit on the strobe at every rate, coefficient write and read-back in
-       every holder's range, and a bus write meeting a loop update.
+   * - ``commit_rates``, ``commit_b2b``, ``coef_rw``, ``coef_update_collision``
+     - Commit on the strobe at every rate, window accesses right behind a
+       commit, coefficient write and read-back in every holder's range, and a
+       bus write meeting a loop update.
    * - ``header_check``
      - The C register header against the block through APB.
 

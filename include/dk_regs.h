@@ -72,7 +72,8 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_BUILD_FULL_VALUE       0x01004000u
 #define DK_BUILD_AP_VALUE         0x00802001u
 
-#define DK_RST_STATUS             0x00000000u
+#define DK_RST_STATUS             0x00000000u   /* full build, rate 10G */
+#define DK_RST_STATUS_AP          0x00000001u   /* ap build, rate 5G */
 #define DK_RST_CTRL               0x00000000u
 #define DK_RST_LOOP_STEP          0x000A1008u
 #define DK_RST_TIM_STEP           0x000E140Cu
