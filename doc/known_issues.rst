@@ -23,16 +23,72 @@ their reset values, as the Interface Specification states in section 12.
    * - ``dk_super``
      - No training schedule, divergence detection or recovery. ``fr_req_o``
        stays 0 and ``fr_ack_i`` is unused. The loop hold inputs are tied low.
+       A rate change flushes the data path but raises no retrain request and
+       invalidates no snapshot.
    * - LMS adaptation
      - Echo, NEXT and FFE coefficients are fixed and loaded over the
        coefficient bus.
+   * - ``make synth``, ``make pnr``
+     - Not built. Only the precoder is synthesized (``make syn-thp``).
 
 2 Failing tests
 ===============
 
-None listed.
+Tests that fail stay in the suite and are listed in the test runner's
+known-failure list with the same reason.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - (none)
+     -
 
 3 Missed targets and open weaknesses
 ====================================
 
-None listed.
+The table below lists the targets not met or not measured, and the
+weaknesses found by probes and by reasoning.
+
+.. list-table:: Weaknesses
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Description
+   * - Look-ahead rounding noise
+     - The precoder feeds back the rounded DAC code, so its rounding error
+       reaches the partner filtered by 1/N(z), which has a double pole at
+       b1/2. On the 100 m 10G channels (b1 of 1.6 to 1.7) the NumPy model
+       estimates a loss of 0.4 to 0.5 dB of the partner's slicer SNR against
+       a direct-form precoder. Feeding back the pre-fold value with more
+       fraction bits than the DAC code would remove most of it. The harness's
+       link partner uses a direct-form precoder, so this loss does not show in
+       the block's own slicer SNR.
+   * - Precoder tap 1 over the bus
+     - A coefficient-bus write to precoder tap 1 is not range-checked, as the
+       Interface Specification states. A value with ``|b1| >= 2`` makes N(z)
+       unstable and the precoder output meaningless until a valid set is
+       loaded.
+   * - Timing of the other units
+     - Only one pair of the precoder and its preparation engine have been
+       synthesized and timed. By estimate, without a run, these stages are
+       close to 2.5 ns: the DC stage of ``dk_rxcond`` (shift, subtract,
+       saturate, three-input add, saturate), the two chained MSE updates of
+       ``dk_slicer`` at 10G, the loop update stage of ``dk_timing``, and the
+       first stage of the replica trees (tap select and multiply).
+   * - Precoder area
+     - One pair's precoder is about 135,600 cells after synthesis, so the
+       whole ``dk_thp`` is estimated at about 600,000 cells, well above the
+       plan's budget for it.
+   * - Second port model of the precoder unit
+     - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
+       cycle model of the unit's ports (shadow set, load stream, events), which
+       duplicates part of the block model.
+   * - Timing loop with fixed coefficients
+     - The fixed coefficients are computed for phase code 0, while the
+       Mueller-Muller loop settles at its own zero crossing. The timing tests
+       check the loop bit for bit against the model, not the SNR at the
+       settled phase.
