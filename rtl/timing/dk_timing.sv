@@ -31,15 +31,16 @@ module dk_timing
   output cbus_rsp_t                                          cbus_rsp_o
 );
 
-  localparam int unsigned ZWidth    = UnfoldWidth + UnfoldDecWidth + 1;
-  localparam int unsigned ZpWidth   = ZWidth + 1;
-  localparam int unsigned SumWidth  = ZpWidth + 2;
-  localparam int unsigned AccWidth  = TimAccWidth;
-  localparam int unsigned ExtWidth  = SumWidth + 2;
-  localparam int unsigned CodeWidth = AccWidth + 1 - 12;
-  localparam int unsigned PhaseLsb  = 12;
-  localparam int unsigned MaxLimit  = 4;
-  localparam int unsigned LowWidth  = PhaseLsb + PhaseWidth;
+  localparam int unsigned ZWidth        = UnfoldWidth + UnfoldDecWidth + 1;
+  localparam int unsigned ZpWidth       = ZWidth + 1;
+  localparam int unsigned SumWidth      = ZpWidth + 2;
+  localparam int unsigned AccWidth      = TimAccWidth;
+  localparam int unsigned ExtWidth      = SumWidth + 2;
+  localparam int unsigned ExtIndexWidth = $clog2(ExtWidth);
+  localparam int unsigned CodeWidth     = AccWidth + 1 - 12;
+  localparam int unsigned PhaseLsb      = 12;
+  localparam int unsigned MaxLimit      = 4;
+  localparam int unsigned LowWidth      = PhaseLsb + PhaseWidth;
 
   localparam logic signed [AccWidth-1:0] AccMax = {1'b0, {(AccWidth-1){1'b1}}};
   localparam logic signed [AccWidth-1:0] AccMin = {1'b1, {(AccWidth-1){1'b0}}};
@@ -147,7 +148,8 @@ module dk_timing
   // Average, cycle c_adc + 22
   // ==========================================================================
 
-  logic signed [SumWidth-1:0] err_avg;
+  logic signed [SumWidth-1:0]              err_avg;
+  logic signed [NumPairs-1:0][ExtWidth-1:0] pair_dev;
 
   // K = {0, 256, 128, 85, 64} for u = 0 .. 4, applied as sum * K >>> 8. Only
   // u = 3 needs a real product, which is a four-term shift-add.
@@ -164,11 +166,19 @@ module dk_timing
     endcase
   end
 
-  logic                                    avg_valid_q;
-  logic                                    avg_active_q;
-  logic [NumPairs-1:0]                     avg_frozen_q;
-  logic signed [SumWidth-1:0]              avg_q;
-  logic signed [NumPairs-1:0][ZpWidth-1:0] pair_err_q;
+  // The pair deviation is formed here so that no carry chain runs ahead of
+  // the offset shifter in the update cycle.
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      pair_dev[p] = ExtWidth'($signed(sum_pair_err_q[p])) - ExtWidth'(err_avg);
+    end
+  end
+
+  logic                                     avg_valid_q;
+  logic                                     avg_active_q;
+  logic [NumPairs-1:0]                      avg_frozen_q;
+  logic signed [SumWidth-1:0]               avg_q;
+  logic signed [NumPairs-1:0][ExtWidth-1:0] pair_dev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,14 +186,14 @@ module dk_timing
       avg_active_q <= 1'b0;
       avg_frozen_q <= '0;
       avg_q        <= '0;
-      pair_err_q   <= '0;
+      pair_dev_q   <= '0;
     end else begin
       avg_valid_q  <= sum_valid_q && !flush;
       avg_active_q <= sum_active_q;
       avg_frozen_q <= sum_frozen_q;
       if (sum_valid_q) begin
         avg_q      <= err_avg;
-        pair_err_q <= sum_pair_err_q;
+        pair_dev_q <= pair_dev;
       end
     end
   end
@@ -257,6 +267,9 @@ module dk_timing
 
   logic signed [ExtWidth-1:0] integ_step;
   logic signed [ExtWidth-1:0] phase_step;
+  logic                       integ_round;
+  logic                       phase_round;
+  logic [NumPairs-1:0]        offset_round;
   logic signed [ExtWidth-1:0] integ_sum;
   logic signed [ExtWidth-1:0] integ_cap;
   logic signed [ExtWidth-1:0] phase_open;
@@ -267,11 +280,12 @@ module dk_timing
 
   // Loop steps round half up. A floor shift biases the integrator by half an
   // LSB per vector, which the loop can only cancel with a standing phase error.
-  function automatic logic signed [ExtWidth-1:0] step_of(input logic signed [ExtWidth-1:0] value,
-                                                         input logic [4:0] shift);
-    logic signed [ExtWidth-1:0] half;
-    half = (shift == '0) ? '0 : ExtWidth'(1) <<< (shift - 5'd1);
-    return (value + half) >>> shift;
+  // (v + 2^(s-1)) >>> s is taken as (v >>> s) plus bit s-1 of v, and that bit
+  // joins the update sums as one more operand, so the shifter is not preceded
+  // by an add.
+  function automatic logic round_of(input logic signed [ExtWidth-1:0] value,
+                                    input logic [4:0] shift);
+    return (shift != '0) && value[ExtIndexWidth'(shift - 5'd1)];
   endfunction
 
   // out of range when the bits above the accumulator's sign disagree with it
@@ -291,20 +305,26 @@ module dk_timing
   assign offset_update = {NumPairs{loop_update}} & ~avg_frozen_q;
 
   // An accumulator can only leave its range in the direction of its step, so
-  // the clamp value is known from the step's sign before the sum is. The phase
-  // sum is formed with the open and the clamped integrator in parallel.
+  // the clamp value is known from the step's sign before the sum is. The sign
+  // of the floored step differs from that of the rounded one only when the
+  // rounded step is zero, which never clamps. The phase sum is formed with
+  // the open and the clamped integrator in parallel.
   always_comb begin
-    integ_step = step_of(ExtWidth'(avg_q), cfg_i.tim_ki_shift);
+    integ_step  = ExtWidth'(avg_q) >>> cfg_i.tim_ki_shift;
+    integ_round = round_of(ExtWidth'(avg_q), cfg_i.tim_ki_shift);
     if (master_i) begin
-      integ_step = '0;
+      integ_step  = '0;
+      integ_round = 1'b0;
     end
-    phase_step = step_of(ExtWidth'(avg_q), cfg_i.tim_kp_shift);
-    integ_sum  = ExtWidth'(integ_q) + integ_step;
-    integ_hit  = acc_hit(integ_sum[ExtWidth-1:AccWidth-1]);
-    integ_cap  = ExtWidth'(integ_step[ExtWidth-1] ? AccMin : AccMax);
+    phase_step  = ExtWidth'(avg_q) >>> cfg_i.tim_kp_shift;
+    phase_round = round_of(ExtWidth'(avg_q), cfg_i.tim_kp_shift);
+    integ_sum   = ExtWidth'(integ_q) + integ_step + ExtWidth'(integ_round);
+    integ_hit   = acc_hit(integ_sum[ExtWidth-1:AccWidth-1]);
+    integ_cap   = ExtWidth'(integ_step[ExtWidth-1] ? AccMin : AccMax);
 
-    phase_open   = ExtWidth'(phase_q) + phase_step + ExtWidth'(integ_q) + integ_step;
-    phase_capped = ExtWidth'(phase_q) + phase_step + integ_cap;
+    phase_open   = ExtWidth'(phase_q) + phase_step + ExtWidth'(phase_round)
+                 + ExtWidth'(integ_q) + integ_step + ExtWidth'(integ_round);
+    phase_capped = ExtWidth'(phase_q) + phase_step + ExtWidth'(phase_round) + integ_cap;
     phase_sum    = integ_hit ? phase_capped : phase_open;
     phase_hit    = acc_hit(phase_sum[ExtWidth-1:AccWidth-1]);
 
@@ -312,11 +332,12 @@ module dk_timing
     phase_d = acc_sat(phase_sum);
 
     for (int p = 0; p < NumPairs; p++) begin
-      offset_step[p] = step_of(ExtWidth'($signed(pair_err_q[p])) - ExtWidth'(avg_q),
-                               cfg_i.tim_ko_shift);
-      offset_sum[p]  = ExtWidth'($signed(offset_q[p])) + offset_step[p];
-      offset_hit[p]  = acc_hit(offset_sum[p][ExtWidth-1:AccWidth-1]);
-      offset_d[p]    = acc_sat(offset_sum[p]);
+      offset_step[p]  = $signed(pair_dev_q[p]) >>> cfg_i.tim_ko_shift;
+      offset_round[p] = round_of($signed(pair_dev_q[p]), cfg_i.tim_ko_shift);
+      offset_sum[p]   = ExtWidth'($signed(offset_q[p])) + offset_step[p]
+                      + ExtWidth'(offset_round[p]);
+      offset_hit[p]   = acc_hit(offset_sum[p][ExtWidth-1:AccWidth-1]);
+      offset_d[p]     = acc_sat(offset_sum[p]);
     end
   end
 
@@ -375,8 +396,10 @@ module dk_timing
   logic integ_clamp;
   low_t phase_base;
   low_t phase_inc;
+  low_t phase_carry;
   low_t integ_base;
   low_t integ_inc;
+  low_t integ_carry;
   low_t integ_cap_low;
   low_t phase_cap_low;
 
@@ -385,8 +408,10 @@ module dk_timing
     phase_grow     = loop_update && !phase_base_bus;
     phase_base     = phase_base_bus ? low_t'(req_q.wdata) : low_t'(phase_q);
     phase_inc      = phase_grow ? low_t'(phase_step) : '0;
+    phase_carry    = low_t'(phase_grow && phase_round);
     integ_base     = phase_grow ? low_t'(integ_q) : '0;
     integ_inc      = phase_grow ? low_t'(integ_step) : '0;
+    integ_carry    = low_t'(phase_grow && integ_round);
     integ_cap_low  = phase_grow ? low_t'(integ_cap) : '0;
     integ_clamp    = phase_grow && integ_hit;
     phase_clamp    = phase_grow && phase_hit;
@@ -404,6 +429,7 @@ module dk_timing
       logic offset_clamp;
       low_t offset_base;
       low_t offset_inc;
+      low_t offset_carry;
       low_t offset_cap_low;
       low_t open_open;
       low_t capped_open;
@@ -416,14 +442,18 @@ module dk_timing
       offset_grow     = offset_update[p] && !offset_base_bus;
       offset_base     = offset_base_bus ? low_t'(req_q.wdata) : low_t'(offset_q[p]);
       offset_inc      = offset_grow ? low_t'(offset_step[p]) : '0;
+      offset_carry    = low_t'(offset_grow && offset_round[p]);
       offset_cap_low  = offset_step[p][ExtWidth-1] ? '0 : '1;
       offset_clamp    = offset_grow && offset_hit[p];
 
-      open_open    = phase_base + phase_inc + integ_base + integ_inc + offset_base + offset_inc;
-      capped_open  = phase_base + phase_inc + integ_cap_low + offset_base + offset_inc;
-      open_clamp   = phase_base + phase_inc + integ_base + integ_inc + offset_cap_low;
-      capped_clamp = phase_base + phase_inc + integ_cap_low + offset_cap_low;
-      phase_side   = offset_base + offset_inc + phase_cap_low;
+      open_open    = phase_base + phase_inc + integ_base + integ_inc + offset_base + offset_inc
+                   + phase_carry + integ_carry + offset_carry;
+      capped_open  = phase_base + phase_inc + integ_cap_low + offset_base + offset_inc
+                   + phase_carry + offset_carry;
+      open_clamp   = phase_base + phase_inc + integ_base + integ_inc + offset_cap_low
+                   + phase_carry + integ_carry;
+      capped_clamp = phase_base + phase_inc + integ_cap_low + offset_cap_low + phase_carry;
+      phase_side   = offset_base + offset_inc + phase_cap_low + offset_carry;
 
       case ({phase_clamp, offset_clamp, integ_clamp})
         3'b000:  word = open_open;
