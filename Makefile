@@ -61,5 +61,8 @@ mutants:
 syn-thp:
 	bash syn/run_unit.sh thp
 
+syn-%:
+	bash syn/run_unit.sh $*
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,35 +1,57 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_unit.sh : synthesize and time dk_thp at the slow corner
+# run_unit.sh : synthesize and time one unit at the slow corner
 # ============================================================================
 #
-# Usage: syn/run_unit.sh [thp] [build folder]
-# THP_TOP selects dk_thp_pair (default) or dk_thp, THP_AP the build (0 or 1).
+# Usage: syn/run_unit.sh [unit] [build folder]
+# Units: thp (default), rxcond, slicer, timing, regs, ffe, canc_fir.
+# THP_TOP and THP_AP select the precoder top and build, UNIT_AP the build of
+# the other units and UNIT_TAPS the tap count of canc_fir. NUM_CORES defaults
+# to the core count of the machine.
 
 set -euo pipefail
 
 repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 
-# the unit name may come first: syn/run_unit.sh thp [build folder]
-if [[ ${1:-} == thp ]]; then
+units=(thp rxcond slicer timing regs ffe canc_fir)
+
+unit=thp
+if [[ $# -gt 0 && $1 != */* ]]; then
+  unit=${1#dk_}
   shift
 fi
+if [[ " ${units[*]} " != *" $unit "* ]]; then
+  echo "run_unit.sh: unknown unit $unit (known: ${units[*]})" >&2
+  exit 1
+fi
 
-work=$(realpath -m "${1:-${SYN_DIR:-/tmp/build_thp/syn}}")
+# per-unit settings
+cores=${NUM_CORES:-$(nproc)}
+if [[ $unit == thp ]]; then
+  default_work=${TMPDIR:-/tmp}/dk_syn/thp
+  top=${THP_TOP:-dk_thp_pair}
+  config=$repo/syn/thp/config.mk
+  vars=("THP_TOP=$top" "THP_AP=${THP_AP:-0}")
+else
+  default_work=${TMPDIR:-/tmp}/dk_syn/$unit
+  top=dk_$unit
+  config=$repo/syn/config.mk
+  vars=("UNIT=$unit" "UNIT_AP=${UNIT_AP:-0}" "UNIT_TAPS=${UNIT_TAPS:-16}")
+fi
+
+work=$(realpath -m "${1:-${SYN_DIR:-$default_work}}")
 case $work in
   "$repo" | "$repo"/*)
     echo "run_unit.sh: the build folder must lie outside the repository" >&2
     exit 1
     ;;
 esac
-top=${THP_TOP:-dk_thp_pair}
-ap=${THP_AP:-0}
 
 mkdir -p "$work"
 cd "$work"
 
-flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$repo/syn/thp/config.mk"
-      "WORK_HOME=$work" "NUM_CORES=$(nproc)" "THP_TOP=$top" "THP_AP=$ap")
+flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$config"
+      "WORK_HOME=$work" "NUM_CORES=$cores" "${vars[@]}")
 
 # synthesis
 "${flow[@]}" synth
@@ -55,8 +77,10 @@ read_sdc $results/1_synth.sdc
 report_worst_slack -max -digits 1
 report_tns -digits 1
 report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1
+puts "worst endpoints:"
+report_checks -path_delay max -group_path_count 20 -format end -digits 1
 set loop [get_cells -quiet {x_q* x_next* idx_q* idx_next*}]
-if {[llength \$loop] > 0} {
+if {"$unit" eq "thp" && [llength \$loop] > 0} {
   puts "precoder loop (paths ending at the X and fold-index registers):"
   report_checks -path_delay max -to \$loop -format end -digits 1
 }

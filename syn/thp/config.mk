@@ -17,7 +17,7 @@ export DESIGN_NICKNAME      = $(THP_TOP)_ap$(THP_AP)
 export VERILOG_FILES        = $(THP_REPO)/rtl/pkg/dk_pkg.sv \
                               $(sort $(wildcard $(THP_REPO)/rtl/thp/*.sv))
 export VERILOG_INCLUDE_DIRS = $(THP_REPO)/rtl/pkg
-export SDC_FILE             = $(THP_SYN_DIR)/constraint.sdc
+export SDC_FILE             = $(THP_REPO)/syn/constraint.sdc
 
 ifeq ($(THP_TOP),dk_thp_pair)
 export VERILOG_TOP_PARAMS   = Lanes $(if $(filter 1,$(THP_AP)),1,2)

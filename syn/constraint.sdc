@@ -1,5 +1,5 @@
 # ============================================================================
-# constraint.sdc : dk_thp at 400 MHz, times in picoseconds
+# constraint.sdc : unit clock and port delays, 400 MHz
 # ============================================================================
 
 set clk_period 2500
