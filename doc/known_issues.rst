@@ -29,7 +29,7 @@ their reset values, as the Interface Specification states in section 12.
      - Echo, NEXT and FFE coefficients are fixed and loaded over the
        coefficient bus.
    * - ``make synth``, ``make pnr``
-     - Not built. Only the precoder is synthesized (``make syn-thp``).
+     - Not built. Units are synthesized one at a time (``make syn-<unit>``).
 
 2 Failing tests
 ===============
@@ -72,13 +72,17 @@ weaknesses found by probes and by reasoning.
        Interface Specification states. A value with ``|b1| >= 2`` makes N(z)
        unstable and the precoder output meaningless until a valid set is
        loaded.
-   * - Timing of the other units
-     - Only one pair of the precoder and its preparation engine have been
-       synthesized and timed. By estimate, without a run, these stages are
-       close to 2.5 ns: the DC stage of ``dk_rxcond`` (shift, subtract,
-       saturate, three-input add, saturate), the two chained MSE updates of
-       ``dk_slicer`` at 10G, the loop update stage of ``dk_timing``, and the
-       first stage of the replica trees (tap select and multiply).
+   * - Timing not measured
+     - Every unit has been synthesized and timed alone at the slow corner
+       with ideal clocks (README). Not run: placement and routing, the fast
+       corner and hold, the ap build of the receive units, the whole
+       ``dk_thp`` (one pair and one preparation engine were run), and the
+       replica trees at the full 256 echo taps (16 and 64 taps were run). In
+       the unit runs the worst paths of ``dk_rxcond``, ``dk_slicer`` and
+       ``dk_timing`` begin or end at a port with a 500 ps budget; in the
+       assembled block these ports face registers of the neighbouring units,
+       except the combinational path from the slicer error to the BLW
+       saturation event of ``dk_rxcond``, which crosses into ``dk_regs``.
    * - Precoder area
      - One pair's precoder is about 135,600 cells after synthesis, so the
        whole ``dk_thp`` is estimated at about 600,000 cells, well above the
@@ -87,6 +91,13 @@ weaknesses found by probes and by reasoning.
      - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
        cycle model of the unit's ports (shadow set, load stream, events), which
        duplicates part of the block model.
+   * - APB access begun in reset
+     - An access whose setup cycle falls in reset is never answered, as the
+       Interface Specification states, so a master that starts during reset
+       waits forever.
+   * - Coefficient bus holder logic
+     - The request and response registers of the coefficient bus are written
+       again in each holder instead of one shared helper module.
    * - Timing loop with fixed coefficients
      - The fixed coefficients are computed for phase code 0, while the
        Mueller-Muller loop settles at its own zero crossing. The timing tests

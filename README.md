@@ -80,7 +80,7 @@ after installing what it needs.
 | `make test` | Unit and top-level tests with the bit-exact model |
 | `make test-long` | Longer runs of the same tests |
 | `make mutants` | Runs the mutant table, each mutant on a copy of `rtl/` |
-| `make syn-thp` | Synthesis and timing of `dk_thp` alone, ASAP7, 2.5 ns, slow corner |
+| `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns (`thp`, `rxcond`, `ffe`, `canc_fir`, `slicer`, `timing`, `regs`) |
 
 ## Measured results
 
@@ -106,9 +106,27 @@ model of the same data path (`dv/py/ref_model.py`) on the same channel.
 | Same, ap build | +965 ps (76,444 cells) | at least 0 | `make syn-thp` (`THP_AP=1`) |
 | Mutants of `dk_thp` | 3 killed, 1 waived as equivalent | no unwaived survivor | `make mutants` |
 
+The table below lists the synthesis and slow-corner timing of each unit at
+2.5 ns, full build, from `make syn-<unit>` (synthesis and static timing with
+ideal clocks and 500 ps port budgets, before placement). `dk_canc_fir` is one
+canceller's replica trees; it was run at 16 and 64 taps as a stand-in for the
+256-tap echo.
+
+| Unit | Configuration | Cells | Worst setup slack | Make target |
+|------|---------------|-------|-------------------|-------------|
+| `dk_thp_pair` | one pair, full build | 135,604 | +610 ps | `make syn-thp` |
+| `dk_thp_pair` | one pair, ap build | 76,444 | +965 ps | `make syn-thp` (`THP_AP=1`) |
+| `dk_rxcond` | one pair | 6,832 | +203 ps | `make syn-rxcond` |
+| `dk_ffe` | one pair | 125,966 | +372 ps | `make syn-ffe` |
+| `dk_canc_fir` | 16 taps, 2 lanes | 45,665 | +551 ps | `make syn-canc_fir` |
+| `dk_canc_fir` | 64 taps, 2 lanes | 176,470 | +407 ps | `make syn-canc_fir` (`UNIT_TAPS=64`) |
+| `dk_slicer` | one pair | 5,045 | +303 ps | `make syn-slicer` |
+| `dk_timing` | four pairs | 38,477 | +81 ps | `make syn-timing` |
+| `dk_regs` | full build | 6,396 | +1,306 ps | `make syn-regs` |
+
 The residual including ADC rounding sets the converter's own quantization
 against the echo. The canceller residual subtracts that rounding, which the
 testbench knows exactly, and is the figure held against the 45 dB target.
-The synthesis figures come from synthesis and static timing with ideal clocks,
-before placement. The other units are not synthesized yet (see
+The ap build of the receive units, the full 256-tap echo tree, the whole
+`dk_thp`, placement, routing and the fast corner have not been run (see
 `doc/known_issues.rst`).
