@@ -86,6 +86,29 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
        bus write meeting a loop update.
    * - ``header_check``
      - The C register header against the block through APB.
+   * - ``loops_data``, ``loops_data_clean``
+     - AGC, DC and baseline-wander loops in TRAIN and DATA with a DC offset
+       and a slow baseline ramp at the ADC. The loop states read over the
+       coefficient window equal a replay of the loop equations over the
+       test's own samples and the port errors, and move toward the target,
+       the offset and the ramp. No symbol errors on the noise-free case.
+   * - ``flags_counts``
+     - Clipped, impulse and missing vectors. CLIP_CNT, IMP_CNT and
+       ADC_MISS_CNT equal the counts of the stimulus, and MSE and the loop
+       states hold through the impulse hang-over and follow only unflagged
+       vectors.
+   * - ``counter_saturation``
+     - UNDERRUN_CNT holds at 0xFFFF after 70,000 underruns, clears on a
+       write, and counts the event of the clearing cycle.
+   * - ``sat_sources``
+     - Each saturation source on its own (a clamped conditioned sample, an
+       echo replica or canceller output, a NEXT replica, the unfolded FFE
+       value, the timing phase) against counts from the stimulus, with the
+       SATURATION interrupt bit.
+   * - ``rate_change_data``
+     - A change to 2.5G in DATA with traffic: the flush cycle, no output from
+       vectors before the flush, then DATA at 2.5G with its own coefficients
+       and no symbol errors.
 
 3 Cases for units not yet built
 ===============================

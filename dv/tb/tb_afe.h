@@ -53,6 +53,10 @@ struct AfeConfig {
   double freq_error = 0.0;                  // codes per symbol
   int64_t freq_start = 0;                   // symbol where the ramp starts
   double freq_limit = 0.0;                  // codes
+  double offset = 0.0;                      // ADC LSB added to every sample
+  double drift = 0.0;                       // ADC LSB per symbol, baseline ramp
+  int64_t drift_start = 0;                  // symbol where the ramp starts
+  double drift_limit = 0.0;                 // ADC LSB
   bool noise = true;
 };
 

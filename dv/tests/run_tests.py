@@ -53,6 +53,10 @@ def test_list():
     add("commit_b2b", seed=9)
     for name in ("reg_reset_values_ap", "commit_rates_ap", "commit_b2b_ap", "coef_rw_ap", "header_check_ap"):
         add(name, build="ap", seed=9)
+    for name in ("loops_data", "loops_data_clean", "flags_counts", "counter_saturation", "sat_sources", "rate_change_data"):
+        add(name, seed=11)
+    for name in ("flags_counts_ap", "counter_saturation_ap", "sat_sources_ap", "rate_change_data_ap"):
+        add(name, build="ap", seed=11)
     return tests
 
 
