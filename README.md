@@ -77,7 +77,7 @@ after installing what it needs.
 |--------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make test` | Unit and top-level tests with the bit-exact model |
+| `make test` | 32 unit cases of `dk_thp` and 75 top-level tests, every output compared with the bit-exact model |
 | `make test-long` | Longer runs of the same tests |
 | `make mutants` | Runs the mutant table, each mutant on a copy of `rtl/` |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns (`thp`, `rxcond`, `ffe`, `canc_fir`, `slicer`, `timing`, `regs`) |
