@@ -35,9 +35,10 @@ pair moved on one strobe.
    =====  =======  ============  ===  =========  =========  ========  ========
 
 The following units are built in this release: ``dk_thp``, ``dk_rxcond``,
-``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_slicer``, ``dk_timing`` and
-``dk_regs``. The DFE, the checkpoint store and the supervisor are not built.
-The outputs that only they drive are held at their reset values (section 12).
+``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_dfe``, ``dk_slicer``,
+``dk_timing``, ``dk_super`` (training schedule and export) and ``dk_regs``.
+The checkpoint store and the recovery part of the supervisor are not built
+(section 14).
 
 2 Clock, reset and symbol strobe
 ================================
@@ -468,7 +469,8 @@ level, ties going up::
    err   = q - 128 * d                              (units 1/128)
    du    = 2 * floor(Yu / 256) + 1                  (unfolded decision, 11 bits)
 
-In OFF, QUIET and TRAIN the slicer is the PAM2 slicer on ``q = sat12(Yr)``::
+In OFF, QUIET and TRAIN the slicer is the PAM2 slicer on ``q = sat12(Yr)``,
+or in TRAIN with ``DFE_EN`` set on ``q`` after the DFE of section 12.5::
 
    d     = +9 if q >= 0, else -9
    idx   = 1 if q >= 0, else 0
@@ -659,6 +661,7 @@ NEXT taps 32 to 63 in the ap build.
    p*0x400 + 0x241                   24 s    DC state DA
    p*0x400 + 0x242                   24 s    BLW state BA
    p*0x400 + 0x250                   32 s    Timing offset OF[p]
+   p*0x400 + 0x300 + k  (1..48)      24 s    DFE tap Bd[k]
    0x1000                            32 s    Timing common phase PH
    0x1001                            32 s    Timing integrator IN
    ================================  ======  ==========================================
@@ -734,15 +737,27 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x028   IMP_CFG            RW      0x00400000   [9:0] IMP_THRESH, [31:16] IMP_HOLD
    0x02C   TIM_LIMIT          RW      0x00000002   [2:0] timing-loss limit in symbols (max 4)
    0x030   MSE_TARGET         RW      0x00000D9A   [23:0] MSE target, units 2^-14
+   0x034   ADAPT_CTRL         RW      0x00000000   [0] ECHO_EN, [1] NEXT_EN, [2] FFE_EN, [3] DFE_EN, [8] SCHED_EN
+   0x038   CANC_STEP          RW SH   0x000A0A07   [4:0] CANC_Q, [12:8] CANC_T, [20:16] CANC_D
+   0x03C   FFE_STEP           RW SH   0x00060B08   [4:0] FFE_START, [12:8] FFE_FLOOR, [20:16] DFE_SHIFT
    0x040   COEF_ADDR          RW SH   0x00000000   [12:0] word address, [31] auto-increment
    0x044   COEF_WDATA         RW SH   0x00000000   Write data; a write arms a coefficient write
    0x048   COEF_RDATA         RO      0x00000000   Read data of the last read command
    0x04C   COEF_CMD           WO      -            [0] 1: read COEF_ADDR now
    0x050   IRQ_STATUS         W1C     0x00000000   Interrupt status, bits of section 9.6
    0x054   IRQ_ENABLE         RW      0x00000000   Interrupt enable, same bits
+   0x058   CANC_STEP_LIVE     RO      0x000A0A07   Live value of CANC_STEP
+   0x05C   FFE_STEP_LIVE      RO      0x00060B08   Live value of FFE_STEP
    0x060   UNDERRUN_CNT       RW0     0x00000000   [15:0] PCS underruns
    0x064   LOAD_ERR_CNT       RW0     0x00000000   [15:0] load stream errors
    0x068   TIM_SAT_CNT        RW0     0x00000000   [15:0] timing loop saturations
+   0x070   SCHED_HOLD         RW      0x08000040   [15:0] HOLDOFF, [31:16] ANNEAL, in strobes
+   0x074   SCHED_SETTLE       RW      0x04000400   [15:0] Q_SETTLE, [31:16] T_SETTLE, in strobes
+   0x078   FFE_INIT           RW      0x00004000   [19:0] FFE cursor start value, filter units, signed
+   0x07C   EXPORT_MSE         RW      0x00000400   [23:0] export threshold, units 2^-14
+   0x080   EXPORT_DWELL       RW      0x00000100   [15:0] export dwell in strobes
+   0x084   SUPER_STATUS       RO      0x00000000   [2:0] phase, [12:8] FFE shift A, [16] ACTIVE, [17] DONE, [18] ABORTED, [19] LIMITED
+   0x088   EXPORT_LIMIT_CNT   RW0     0x00000000   [15:0] limited export taps
    0x100   pair registers     -       -            Pair p at 0x100 + 0x40 * p, below
    ======  =================  ======  ===========  ================================================
 
@@ -765,6 +780,7 @@ The table below lists the registers of pair ``p`` at offset ``0x100 + 0x40*p``.
    0x24    MSE             RO      0        [23:0] MSE, units 2^-14 level squared
    0x28    SNR_MARGIN      RO      0x0D9A   [23:0] MSE_TARGET - MSE, saturated, signed
    0x2C    PHASE           RO      0        [9:0] phase word of the pair
+   0x30    SAT_DFE         RW0     0        [15:0] DFE saturations
    ======  ==============  ======  =======  ==========================================
 
 RW0 counters count events, saturate at 0xFFFF, and clear on any write with
@@ -774,7 +790,7 @@ of one counter in one cycle still increment it by one.
 9.3 Shadow registers and commit
 -------------------------------
 
-Writes to ``LOOP_STEP``, ``TIM_STEP``, ``COEF_ADDR`` and ``COEF_WDATA`` land in
+Writes to ``LOOP_STEP``, ``TIM_STEP``, ``CANC_STEP``, ``FFE_STEP``, ``COEF_ADDR`` and ``COEF_WDATA`` land in
 shadow registers, and reads return the shadow. A write to ``COEF_WDATA`` also
 arms a coefficient write of ``COEF_WDATA`` to ``COEF_ADDR``. A write of 1 to
 ``COMMIT`` in cycle ``a`` makes the first strobe cycle ``s > a`` the commit
@@ -792,7 +808,9 @@ after the command's first access cycle.
 9.4 Live registers
 ------------------
 
-``CTRL``, ``AGC_TARGET``, ``IMP_CFG``, ``TIM_LIMIT`` and ``MSE_TARGET`` are live:
+``CTRL``, ``AGC_TARGET``, ``IMP_CFG``, ``TIM_LIMIT``, ``MSE_TARGET``,
+``ADAPT_CTRL``, ``SCHED_HOLD``, ``SCHED_SETTLE``, ``FFE_INIT``, ``EXPORT_MSE``
+and ``EXPORT_DWELL`` are live:
 a write in cycle ``t`` applies from cycle ``t + 1``.
 
 9.5 Statistics timing
@@ -807,6 +825,10 @@ of it, so a read in a later cycle includes it:
 * ``adc_offstrobe`` in cycle ``c``: cycle ``c + 20``,
 * ``timing_loss`` and ``tim_sat`` of the update of vector ``w``: cycle
   ``c_adc(w) + 24``,
+* coefficient update saturations (``sat_echo``, ``sat_next``, ``sat_ffe``,
+  ``sat_dfe``) and the ``ef`` clamp: the cycle of section 12,
+* ``export_done`` of a last word transferred in cycle ``c``, ``export_abort`` and
+  a limited export tap presented first in cycle ``c``: cycle ``c + 1``,
 * ``underrun`` in strobe cycle ``c``, ``load_error`` of a word accepted in cycle
   ``c``, ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
   ``c + 1``.
@@ -835,6 +857,8 @@ cycle. The table below lists the bits.
    5    RATE_REFUSED      rate_refused
    6    TIMING_LOSS       timing_loss on any pair
    7    SATURATION        any sat_* event on any pair, or tim_sat
+   8    EXPORT_DONE       export_done
+   9    EXPORT_ABORT      export_abort
    ===  ================  ==============================================
 
 10 Errors
@@ -855,7 +879,9 @@ The table below lists every error case and its outcome.
    DATA entry with a pair's set not ready              Zero set on that pair, ``thp_incomplete``, ``full_retrain_o``
    Load word offered in DATA or in reset               Not accepted (``ld_ready_o`` low)
    Unsupported rate                                    Refused, current rate kept, ``rate_refused``
-   Rate change                                         Flush (section 2.2)
+   Rate change                                         Flush (section 2.2), schedule back to HOLD
+   Mode change during an export                        Export aborted, ``export_abort`` (section 12.6)
+   Export tap 1 outside ``[-16383, 16383]``            Limited, counted, ``SUPER_STATUS.LIMITED``
    Unwrapped phase beyond the limit                    ``timing_loss``
    APB unmapped or illegal access                      ``pslverr_o``, no effect
    ==================================================  ==============================================================
@@ -882,33 +908,272 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
 * Every receive unit reports its events aligned to ``c_adc + 20``
   (``cond_evt_t`` from ``dk_rxcond``, one saturation bit from each of
   ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``.
+* ``dk_super`` drives ``adapt_t`` to every pair: the loop holds, the
+  canceller enables, error source and step shift, the FFE enable, step shift
+  and initialization pulse, the DFE enable, update enable and initialization
+  pulse. Units read it in the cycle in which they write an update.
+* ``dk_ffe`` delivers the adjoint error vector of section 12.3 with its valid
+  bit and flag to the pair's ``dk_echo`` and ``dk_next`` in its arrival cycle.
 * Every coefficient holder takes ``cbus_req_t`` and answers with ``cbus_rsp_t``
   registered two cycles after the request. ``dk_regs`` selects the answer of
   the holder that hit.
 
-12 Outputs not yet driven
-=========================
+12 Adaptation
+=============
 
-The export stream (``ex_valid_o``, ``ex_pair_o``, ``ex_tap_o``, ``ex_coef_o``,
-``ex_last_o``) and ``fr_req_o`` belong to the DFE and the supervisor, which are
-not built. They are held at 0. ``ex_ready_i`` and ``fr_ack_i`` are not used.
+12.1 Common rules
+-----------------
 
-13 Rules fixed for units not yet built
-======================================
+The echo and NEXT cancellers, the FFE and the DFE adapt by least-mean-squares
+updates of their stored coefficients. Each update is enabled by the
+supervisor (section 13) and reads its step shift from it in the cycle in which
+the update is written. ``rnd(v, s)`` is the shift rounded half up of section
+6.2. Each stored coefficient saturates at its stated width. A saturated
+update raises the unit's event (``sat_echo``, ``sat_next``, ``sat_ffe`` or
+``sat_dfe``), reported in the cycle after the update is written.
 
-The adaptation paths and the supervisor are not built. The following rules
-are fixed now so that the units built so far are sized for them, and both
-models will follow them.
+An update whose error comes from a flagged vector, or whose regressors include
+a sample of a flagged vector from the receive stream, is suppressed. The
+vectors that each update depends on are listed with it below. A flush clears
+every error and regressor history, so an update never uses a value from
+before the flush.
+
+A bus write and an update that meet on one coefficient in one cycle resolve
+with the bus write winning (section 8.1). An initialization (section 13.3)
+wins over an update and loses to a bus write.
+
+``S`` is the strobe period in clocks (1, 2 or 4). ``n_l = P * w + l`` is the
+symbol of lane ``l`` of vector ``w``. Vector windows are counted in vectors of
+the receive stream, flagged or not.
+
+12.2 Feed-forward equalizer
+---------------------------
+
+The FFE updates every tap from the slicer error ``err`` of section 5.5 and the
+canceller outputs ``C`` that the filter used::
+
+   g[k]  = sum over lanes err[n_l] * C[n_l - k]                k = 0 .. 23
+   u[k]  = rnd(g[k], Sf)
+   W[k] <= sat28(W[k] - u[k])
+
+``W[k]`` is the 28-bit stored tap of section 5.4 and ``Sf`` the FFE step shift.
+In DATA the two taps beside the cursor move together: ``u[5]`` and ``u[7]``
+are both replaced by ``(u[5] + u[7]) >>> 1`` before the saturating add, so
+their difference keeps its value from the end of training. The update of
+vector ``w`` is written at the end of cycle ``c_adc(w) + 23``. It is made when
+the vector's mode is TRAIN or DATA and the FFE is enabled, and it is
+suppressed when any of the vectors ``w - Wf`` to ``w`` is flagged, with
+``Wf = 12`` for ``P = 2`` and ``Wf = 23`` for ``P = 1``.
+
+12.3 Adjoint error
+------------------
+
+In TRAIN and DATA the canceller error is the slicer error filtered by the
+time-reversed FFE taps. For symbol ``n``::
+
+   Fa[j]  = Ff[j] >>> 4                                        (16 bits)
+   ef[n]  = sat16(rnd(sum(j = 0 .. 23) Fa[j] * err[n + j], 8))
+
+``Ff`` are the filter bits of section 5.4, read in cycle
+``c_adc(w + Ka) + 21``, with ``Ka = 12`` for ``P = 2`` and ``Ka = 23`` for
+``P = 1``. The error vector ``ef`` of vector ``w`` arrives at the cancellers
+in cycle ``c_adc(w + Ka) + 24``, when the last ``err`` it needs is known. It
+is flagged when any of the vectors ``w`` to ``w + Ka`` is flagged, and it is
+valid when the mode of vector ``w`` is TRAIN or DATA. A clamp of ``ef`` raises
+``sat_ffe`` in cycle ``c_adc(w + Ka) + 25``.
+
+12.4 Echo and NEXT cancellers
+-----------------------------
+
+Each canceller updates one eighth of its taps per clock. The round-robin
+block of cycle ``u`` is ``r(u) = u mod 8``, with ``u`` counted from 0 in the
+first cycle out of reset and never cleared by a flush. Block ``b`` holds taps
+``b * T / 8`` to ``(b + 1) * T / 8 - 1`` of a canceller with ``T`` taps.
+
+The error vector ``ec`` comes from one of two sources, selected by the
+supervisor:
+
+* QUIET source: ``ec[n] = C[n]`` of a vector whose mode is QUIET, arriving in
+  cycle ``c_adc(w) + 9``, flagged when vector ``w`` is flagged.
+* Adjoint source: ``ec[n] = ef[n]`` of section 12.3.
+
+Each error vector is applied in the ``S`` cycles ``a + 2`` to ``a + S + 1``
+after its arrival cycle ``a``, one block per cycle. The update written at the
+end of cycle ``t`` in that range is, for every tap ``k`` of block ``r(t)``::
+
+   g[k]  = sum over lanes ec[n_l] * x_q[n_l + 6 - k]
+   W[k] <= sat26(W[k] + rnd(g[k], Sc))
+
+``W[k]`` is the 26-bit stored coefficient of section 5.3, ``x_q`` the transmit
+history of the canceller's own pair (echo) or aggressor ``q(j)`` (NEXT
+canceller ``j``), with ``x_q[m] = 0`` for symbols sent before the last reset or
+flush, and ``Sc`` the canceller step shift. The update is made when the
+canceller is enabled in cycle ``t``, the error vector comes from the selected
+source and is not flagged. The echo canceller and the three NEXT cancellers
+of a pair use the same error vector and the same block index.
+
+Every tap of an enabled canceller is therefore updated within eight clocks
+whenever error vectors keep arriving unflagged, at every rate. Because each
+error vector is applied ``S`` times, the supervisor adds ``log2 S`` to the
+programmed step shift (section 13.2), so that the adaptation per symbol is the
+same at every rate of a build.
+
+12.5 Decision-feedback equalizer
+--------------------------------
+
+The DFE of a pair has 48 taps ``Bd[k]`` (``k = 1 .. 48``), 24-bit two's
+complement. Its filter bits ``b[k] = Bd[k] >>> 8`` have the precoder format
+Q3.13. The DFE acts on vectors whose mode is TRAIN while ``DFE_EN`` is set.
+The slicer input of section 5.5 is then::
+
+   R[n] = (9 * sum(k = 1 .. 48) b[k] * s[n - k] + 2^5) >>> 6     (units 1/128)
+   q[n] = sat12(Yu[n] - R[n])
+
+``s[m]`` is +1 when the PAM2 decision of symbol ``m`` was +9 and -1 when it
+was -9. It is 0 for symbols before the last reset or flush and for symbols of
+DATA vectors. In the other modes and with ``DFE_EN`` clear ``R[n] = 0``, so
+``q = sat12(Yu) = sat12(Yr)`` as before. The taps used for vector ``w`` are
+read in cycle ``c_adc(w) + 15``. The DFE adds no latency.
+
+The update of a TRAIN vector ``w`` is::
+
+   g[k]   = sum over lanes err[n_l] * s[n_l - k]                k = 1 .. 48
+   Bd[k] <= sat24(Bd[k] + rnd(64 * g[k], Sd))
+
+It is written at the end of cycle ``c_adc(w) + 18`` when the supervisor
+enables DFE updates, and suppressed when any of the vectors ``w - Wd`` to
+``w`` is flagged, with ``Wd = 24`` for ``P = 2`` and ``Wd = 48`` for ``P = 1``.
+``Sd`` is ``DFE_SHIFT``.
+
+12.6 Export of the precoder coefficients
+----------------------------------------
+
+The export stream sends the DFE filter bits of the four pairs to the link
+partner as its precoder coefficients, 192 words in pair then tap order (pair
+0 taps 1 to 48 first). The coefficient of a word is ``b[k]`` of that pair and
+tap. Tap 1 is limited to ``[-16383, 16383]`` (``|b1| < 2``). A limited tap
+increments ``EXPORT_LIMIT_CNT`` and sets ``SUPER_STATUS.LIMITED``.
+
+The export starts in a strobe cycle ``t0`` chosen by the supervisor (section
+13.4). From ``t0`` until a strobe samples a mode other than TRAIN, every DFE
+update is dropped. The first word is on the port from cycle ``t0 + 1``. A
+word transfers in a cycle with ``ex_valid_o`` and ``ex_ready_i`` high, and the
+next word is on the port in the following cycle, so an export takes 192 cycles
+under constant ready. While ``ex_valid_o`` is high and ``ex_ready_i`` low the
+word is held. ``ex_last_o`` is high with word 191. The coefficient of a word is
+the tap value in the cycle before the word first appears on the port. After
+the last transfer ``ex_valid_o`` falls, ``SUPER_STATUS.DONE`` is set and the
+``EXPORT_DONE`` event is reported.
+
+A strobe that samples a mode other than TRAIN during an export aborts it:
+``ex_valid_o`` is low from the next cycle, ``SUPER_STATUS.ABORTED`` is set
+and the ``EXPORT_ABORT`` event is reported. The partner has then seen a set
+without ``ex_last_o`` and must discard it. A reset ends an export at once, with
+every export output at its reset value. A reset clears the status bits like
+every other register, so the partner sees only the missing ``ex_last_o``. Both
+status bits are cleared when the next export starts.
+
+13 Supervisor
+=============
+
+13.1 Training schedule
+----------------------
+
+``dk_super`` runs a schedule of phases within the mode sampled on
+``mode_i``. The phase and its timer change only at the end of strobe cycles
+and of flush cycles. The table below gives the phases.
+
+.. table:: Schedule phases
+
+   =====  ======  ==============================================  =================================
+   Code   Phase   Entered                                          Left
+   =====  ======  ==============================================  =================================
+   0      OFF     A strobe samples OFF                             A strobe samples another mode
+   1      HOLD    A mode change or a flush, mode not OFF           After ``HOLDOFF`` strobes
+   2      QSET    From HOLD in QUIET                               After ``Q_SETTLE`` strobes
+   3      QCAN    From QSET                                        Mode change
+   4      TSET    From HOLD in TRAIN                               After ``T_SETTLE`` strobes
+   5      TADP    From TSET                                        Mode change
+   6      DTRK    From HOLD in DATA                                Mode change
+   =====  ======  ==============================================  =================================
+
+With ``m`` the mode of a strobe cycle and ``mp`` the mode of the previous
+strobe cycle (OFF after reset), each strobe cycle does the following:
+
+1. If ``m != mp``: the phase becomes OFF when ``m`` is OFF and HOLD otherwise,
+   and the timer ``T`` becomes 0.
+2. Otherwise, in a timed phase (HOLD, QSET, TSET) with limit ``L``: when
+   ``T + 1 >= L`` the next phase is entered with ``T = 0``, else ``T``
+   increments. HOLD goes to QSET, TSET or DTRK by the mode.
+3. In TADP the anneal shift ``A`` steps (section 13.2).
+
+A flush cycle sets the phase to HOLD with ``T = 0``, or OFF when the current
+mode is OFF. The limits are 16-bit registers, so no phase but QCAN, TADP,
+DTRK and OFF lasts more than 65,536 strobes. A limit of 0 acts as 1.
+
+13.2 Outputs
+------------
+
+The supervisor drives the loop holds of ``dk_rxcond`` and ``dk_timing`` and the
+adaptation controls of the adaptive units from registers, so a phase takes
+effect in the cycle after the strobe that enters it. The table below gives
+them per phase. ``run`` releases a loop's hold (the loop still needs its
+``CTRL`` enable bit), ``-`` holds it or disables the update.
+
+.. table:: Phase outputs
+
+   =====  ===  ===  ===  ======  ===============  ===========  ==========
+   Phase  AGC  DC   BLW  Timing  Echo and NEXT    FFE          DFE update
+   =====  ===  ===  ===  ======  ===============  ===========  ==========
+   OFF    -    -    -    -       -                -            -
+   HOLD   -    -    -    -       -                -            -
+   QSET   run  run  -    -       -                -            -
+   QCAN   -    run  -    -       QUIET, CANC_Q    -            -
+   TSET   run  run  -    -       -                -            -
+   TADP   -    run  run  run     adjoint, CANC_T  ``A``        until export
+   DTRK   -    run  run  run     adjoint, CANC_D  FFE_FLOOR    -
+   =====  ===  ===  ===  ======  ===============  ===========  ==========
+
+The echo, NEXT, FFE and DFE updates also need their ``ADAPT_CTRL`` enable
+bits. The canceller step shift is the phase's ``CANC_*`` field plus
+``log2 S`` of the current rate. ``A`` is set to ``FFE_START`` when TADP is
+entered and increments by one every ``ANNEAL`` strobes of TADP while it is
+below ``FFE_FLOOR``.
+
+With ``ADAPT_CTRL.SCHED_EN`` clear the schedule still runs but drives no
+holds and no hold-off: every loop follows its ``CTRL`` bit alone, the
+cancellers adapt in QUIET (QUIET source, ``CANC_Q``), TRAIN (adjoint,
+``CANC_T``) and DATA (adjoint, ``CANC_D``), the FFE in TRAIN and DATA at
+``FFE_FLOOR``, and the DFE in TRAIN, each when its enable bit is set. No
+initialization and no export take place.
+
+13.3 Initialization
+-------------------
+
+At the strobe that enters TSET, when ``SCHED_EN`` is set, the supervisor
+initializes the equalizers of every pair in the following cycle: with
+``FFE_EN`` set every FFE tap becomes 0 except the cursor tap, which becomes
+``FFE_INIT * 2^8`` (the filter value ``FFE_INIT``), and with ``DFE_EN`` set
+every DFE tap becomes 0.
+
+13.4 Export trigger
+-------------------
+
+In TADP, with ``SCHED_EN`` and ``DFE_EN`` set, ``A`` equal to ``FFE_FLOOR``
+and no export started since TADP was entered, each strobe cycle counts a
+dwell counter ``D`` up when the ``MSE`` register of every pair is below
+``EXPORT_MSE`` and clears it otherwise. The export starts in the strobe cycle
+in which the condition holds and ``D + 1 >= EXPORT_DWELL``. One export is made
+per TADP phase. An aborted export is not retried until TRAIN is entered again.
+
+14 Rules fixed for units not yet built
+=====================================
+
+The checkpoint store and the recovery part of the supervisor are not built.
+``fr_req_o`` is held at 0 and ``fr_ack_i`` is not used. The following rule is
+fixed now so that both models will follow it.
 
 * The absolute MSE ceiling applies at all times, to divergence detection and
   to snapshot promotion. Its register is limited to 4588 (0.28 level squared
   in the units of section 5.7), below the 1/3 level squared that the modulo
   slicer reports for random input.
-* In TRAIN and DATA the echo and NEXT update error is the slicer error
-  filtered with the time-reversed FFE taps, so that the average update keeps
-  its sign at every frequency. The transmit history is long enough for the
-  added delay.
-* In DATA the FFE taps next to the cursor (taps 5 and 7) keep the difference
-  they had at the end of training. Their updates are replaced by the mean of
-  the two updates, so the FFE cannot absorb a phase shift that the timing
-  loop should correct.

@@ -1,6 +1,7 @@
 rtl/pkg/dk_pkg.sv
 rtl/wrap/dk_rst_sync.sv
 rtl/wrap/dk_ram_sp.sv
+rtl/cbus/dk_cbus_port.sv
 rtl/thp/dk_thp_shadow.sv
 rtl/thp/dk_thp_prep.sv
 rtl/thp/dk_thp_pair.sv

@@ -65,6 +65,9 @@ package dk_pkg;
   localparam int unsigned FfeFiltWidth   = 20;
   localparam int unsigned FfeGuardWidth  = 8;
   localparam int unsigned FfeCoefWidth   = FfeFiltWidth + FfeGuardWidth;
+  localparam int unsigned DfeFiltWidth   = 16;
+  localparam int unsigned DfeGuardWidth  = 8;
+  localparam int unsigned DfeCoefWidth   = DfeFiltWidth + DfeGuardWidth;
   localparam int unsigned ThpCoefWidth   = 16;
   localparam int unsigned ThpCoefFrac    = 13;
 
@@ -171,7 +174,74 @@ package dk_pkg;
     logic [4:0]  tim_ko_shift;
     logic [2:0]  tim_limit;
     logic [23:0] mse_target;
+    logic        echo_en;
+    logic        next_en;
+    logic        ffe_en;
+    logic        dfe_en;
+    logic        sched_en;
+    logic [4:0]  canc_q_shift;
+    logic [4:0]  canc_t_shift;
+    logic [4:0]  canc_d_shift;
+    logic [4:0]  ffe_start;
+    logic [4:0]  ffe_floor;
+    logic [4:0]  dfe_shift;
+    logic [15:0] holdoff;
+    logic [15:0] anneal;
+    logic [15:0] q_settle;
+    logic [15:0] t_settle;
+    logic [19:0] ffe_init;
+    logic [23:0] export_mse;
+    logic [15:0] export_dwell;
   } cfg_t;
+
+  // schedule phases of the supervisor
+  typedef enum logic [2:0] {
+    PhaseOff  = 3'd0,
+    PhaseHold = 3'd1,
+    PhaseQset = 3'd2,
+    PhaseQcan = 3'd3,
+    PhaseTset = 3'd4,
+    PhaseTadp = 3'd5,
+    PhaseDtrk = 3'd6
+  } phase_e;
+
+  localparam int unsigned CancShiftWidth = 6;
+  localparam int unsigned AdaptStepWidth = 5;
+
+  // supervisor controls, the same for every pair
+  typedef struct packed {
+    logic                      agc_hold;
+    logic                      dc_hold;
+    logic                      blw_hold;
+    logic                      tim_hold;
+    logic                      echo_en;
+    logic                      next_en;
+    logic                      canc_quiet;  // QUIET error source, else adjoint
+    logic [CancShiftWidth-1:0] canc_shift;  // includes log2 of the strobe period
+    logic                      ffe_en;
+    logic [AdaptStepWidth-1:0] ffe_shift;
+    logic                      ffe_init;    // one-cycle pulse
+    logic                      dfe_en;      // feedback applied in TRAIN
+    logic                      dfe_upd;
+    logic [AdaptStepWidth-1:0] dfe_shift;
+    logic                      dfe_init;    // one-cycle pulse
+  } adapt_t;
+
+  // adjoint error vector from dk_ffe to the cancellers of its pair
+  localparam int unsigned AdjWidth = 16;
+
+  typedef struct packed {
+    logic                             valid;  // arrival cycle, TRAIN or DATA vector
+    logic                             flag;   // a vector of its window was flagged
+    logic [MaxLanes-1:0][AdjWidth-1:0] err;   // lane 1 unused with one lane
+  } adj_err_t;
+
+  // export and supervisor events, one cycle after their cause
+  typedef struct packed {
+    logic done;
+    logic aborted;
+    logic limit;
+  } exp_evt_t;
 
   // conditioning events of one pair, aligned to the PCS port cycle
   typedef struct packed {
@@ -190,9 +260,10 @@ package dk_pkg;
   } tx_evt_t;
 
   // holders on the coefficient bus
-  localparam int unsigned CbusHolders = 4 * NumPairs + 2;
-  localparam int unsigned CbusIdxThp  = 4 * NumPairs;
-  localparam int unsigned CbusIdxTim  = 4 * NumPairs + 1;
+  localparam int unsigned CbusPerPair = 5;  // rxcond, echo, next, ffe, dfe
+  localparam int unsigned CbusHolders = CbusPerPair * NumPairs + 2;
+  localparam int unsigned CbusIdxThp  = CbusPerPair * NumPairs;
+  localparam int unsigned CbusIdxTim  = CbusPerPair * NumPairs + 1;
 
   // ==========================================================================
   // Coefficient bus
@@ -224,6 +295,7 @@ package dk_pkg;
   localparam logic [9:0] CbusDcAcc      = 10'h241;
   localparam logic [9:0] CbusBlwAcc     = 10'h242;
   localparam logic [9:0] CbusTimOffset  = 10'h250;
+  localparam logic [9:0] CbusDfeBase    = 10'h300;
   localparam logic [CbusAddrWidth-1:0] CbusTimPhase = 13'h1000;
   localparam logic [CbusAddrWidth-1:0] CbusTimInteg = 13'h1001;
 

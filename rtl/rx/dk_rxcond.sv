@@ -488,7 +488,8 @@ module dk_rxcond
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.rate, cfg_i.tim_en, cfg_i.tim_kp_shift, cfg_i.tim_ki_shift,
+  assign unused_inputs = ^{cfg_i.echo_en, cfg_i.next_en, cfg_i.ffe_en, cfg_i.dfe_en, cfg_i.sched_en, cfg_i.canc_q_shift, cfg_i.canc_t_shift, cfg_i.canc_d_shift, cfg_i.ffe_start, cfg_i.ffe_floor, cfg_i.dfe_shift, cfg_i.holdoff, cfg_i.anneal, cfg_i.q_settle, cfg_i.t_settle, cfg_i.ffe_init, cfg_i.export_mse, cfg_i.export_dwell,
+                         ctrl_i.rate, cfg_i.tim_en, cfg_i.tim_kp_shift, cfg_i.tim_ki_shift,
                            cfg_i.tim_ko_shift, cfg_i.tim_limit, cfg_i.mse_target,
                            req_q.wdata[CbusDataWidth-1:LoopAccWidth]};
 

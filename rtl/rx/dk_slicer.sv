@@ -226,7 +226,8 @@ module dk_slicer
   assign margin_o    = MseWidth'(sat_s(wide_t'(margin_diff), MseWidth));
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i.agc_en, cfg_i.dc_en,
+  assign unused_inputs = ^{cfg_i.echo_en, cfg_i.next_en, cfg_i.ffe_en, cfg_i.dfe_en, cfg_i.sched_en, cfg_i.canc_q_shift, cfg_i.canc_t_shift, cfg_i.canc_d_shift, cfg_i.ffe_start, cfg_i.ffe_floor, cfg_i.dfe_shift, cfg_i.holdoff, cfg_i.anneal, cfg_i.q_settle, cfg_i.t_settle, cfg_i.ffe_init, cfg_i.export_mse, cfg_i.export_dwell,
+                         ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i.agc_en, cfg_i.dc_en,
                            cfg_i.blw_en, cfg_i.tim_en, cfg_i.agc_shift, cfg_i.dc_shift,
                            cfg_i.blw_shift, cfg_i.agc_target, cfg_i.imp_thresh, cfg_i.imp_hold,
                            cfg_i.tim_kp_shift, cfg_i.tim_ki_shift, cfg_i.tim_ko_shift,
