@@ -29,15 +29,27 @@ extern "C" {
 #define DK_REG_IMP_CFG            0x028u
 #define DK_REG_TIM_LIMIT          0x02Cu
 #define DK_REG_MSE_TARGET         0x030u
+#define DK_REG_ADAPT_CTRL         0x034u
+#define DK_REG_CANC_STEP          0x038u
+#define DK_REG_FFE_STEP           0x03Cu
 #define DK_REG_COEF_ADDR          0x040u
 #define DK_REG_COEF_WDATA         0x044u
 #define DK_REG_COEF_RDATA         0x048u
 #define DK_REG_COEF_CMD           0x04Cu
 #define DK_REG_IRQ_STATUS         0x050u
 #define DK_REG_IRQ_ENABLE         0x054u
+#define DK_REG_CANC_STEP_LIVE     0x058u
+#define DK_REG_FFE_STEP_LIVE      0x05Cu
 #define DK_REG_UNDERRUN_CNT       0x060u
 #define DK_REG_LOAD_ERR_CNT       0x064u
 #define DK_REG_TIM_SAT_CNT        0x068u
+#define DK_REG_SCHED_HOLD         0x070u
+#define DK_REG_SCHED_SETTLE       0x074u
+#define DK_REG_FFE_INIT           0x078u
+#define DK_REG_EXPORT_MSE         0x07Cu
+#define DK_REG_EXPORT_DWELL       0x080u
+#define DK_REG_SUPER_STATUS       0x084u
+#define DK_REG_EXPORT_LIMIT_CNT   0x088u
 
 /* pair register block */
 #define DK_NUM_PAIRS              4u
@@ -56,6 +68,7 @@ extern "C" {
 #define DK_PAIR_MSE               0x24u
 #define DK_PAIR_SNR_MARGIN        0x28u
 #define DK_PAIR_PHASE             0x2Cu
+#define DK_PAIR_SAT_DFE           0x30u
 
 #define DK_REG_PAIR(p, reg)       (DK_REG_PAIR_BASE + DK_REG_PAIR_STRIDE * (uint32_t)(p) + (uint32_t)(reg))
 
@@ -83,6 +96,17 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_RST_IMP_CFG            0x00400000u
 #define DK_RST_TIM_LIMIT          0x00000002u
 #define DK_RST_MSE_TARGET         0x00000D9Au
+#define DK_RST_ADAPT_CTRL         0x00000000u
+#define DK_RST_CANC_STEP          0x000A0A07u
+#define DK_RST_FFE_STEP           0x00060B08u
+#define DK_RST_CANC_STEP_LIVE     0x000A0A07u
+#define DK_RST_FFE_STEP_LIVE      0x00060B08u
+#define DK_RST_SCHED_HOLD         0x08000040u
+#define DK_RST_SCHED_SETTLE       0x04000400u
+#define DK_RST_FFE_INIT           0x00004000u
+#define DK_RST_EXPORT_MSE         0x00000400u
+#define DK_RST_EXPORT_DWELL       0x00000100u
+#define DK_RST_SUPER_STATUS       0x00000000u
 #define DK_RST_COEF_ADDR          0x00000000u
 #define DK_RST_COEF_WDATA         0x00000000u
 #define DK_RST_COEF_RDATA         0x00000000u
@@ -174,6 +198,71 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_MSE_MASK               0x00FFFFFFu
 #define DK_MSE_FRAC_BITS          14u
 
+/* ADAPT_CTRL */
+#define DK_ADAPT_CTRL_ECHO_EN     0x00000001u
+#define DK_ADAPT_CTRL_NEXT_EN     0x00000002u
+#define DK_ADAPT_CTRL_FFE_EN      0x00000004u
+#define DK_ADAPT_CTRL_DFE_EN      0x00000008u
+#define DK_ADAPT_CTRL_SCHED_EN    0x00000100u
+#define DK_ADAPT_CTRL_MASK        0x0000010Fu
+
+/* CANC_STEP and CANC_STEP_LIVE */
+#define DK_CANC_STEP_Q_SHIFT      0u
+#define DK_CANC_STEP_Q_MASK       0x0000001Fu
+#define DK_CANC_STEP_T_SHIFT      8u
+#define DK_CANC_STEP_T_MASK       0x00001F00u
+#define DK_CANC_STEP_D_SHIFT      16u
+#define DK_CANC_STEP_D_MASK       0x001F0000u
+#define DK_CANC_STEP_MASK         0x001F1F1Fu
+
+/* FFE_STEP and FFE_STEP_LIVE */
+#define DK_FFE_STEP_START_SHIFT   0u
+#define DK_FFE_STEP_START_MASK    0x0000001Fu
+#define DK_FFE_STEP_FLOOR_SHIFT   8u
+#define DK_FFE_STEP_FLOOR_MASK    0x00001F00u
+#define DK_FFE_STEP_DFE_SHIFT     16u
+#define DK_FFE_STEP_DFE_MASK      0x001F0000u
+#define DK_FFE_STEP_MASK          0x001F1F1Fu
+
+/* SCHED_HOLD and SCHED_SETTLE, in strobes */
+#define DK_SCHED_HOLD_HOLDOFF_SHIFT   0u
+#define DK_SCHED_HOLD_HOLDOFF_MASK    0x0000FFFFu
+#define DK_SCHED_HOLD_ANNEAL_SHIFT    16u
+#define DK_SCHED_HOLD_ANNEAL_MASK     0xFFFF0000u
+#define DK_SCHED_SETTLE_Q_SHIFT       0u
+#define DK_SCHED_SETTLE_Q_MASK        0x0000FFFFu
+#define DK_SCHED_SETTLE_T_SHIFT       16u
+#define DK_SCHED_SETTLE_T_MASK        0xFFFF0000u
+
+/* FFE_INIT, cursor start value in filter units, two's complement in 20 bits */
+#define DK_FFE_INIT_SHIFT         0u
+#define DK_FFE_INIT_MASK          0x000FFFFFu
+
+/* EXPORT_MSE (units as MSE) and EXPORT_DWELL (strobes) */
+#define DK_EXPORT_MSE_SHIFT       0u
+#define DK_EXPORT_MSE_MASK        0x00FFFFFFu
+#define DK_EXPORT_DWELL_SHIFT     0u
+#define DK_EXPORT_DWELL_MASK      0x0000FFFFu
+
+/* SUPER_STATUS */
+#define DK_SUPER_STATUS_PHASE_SHIFT   0u
+#define DK_SUPER_STATUS_PHASE_MASK    0x00000007u
+#define DK_SUPER_STATUS_SHIFT_SHIFT   8u
+#define DK_SUPER_STATUS_SHIFT_MASK    0x00001F00u
+#define DK_SUPER_STATUS_ACTIVE        0x00010000u
+#define DK_SUPER_STATUS_DONE          0x00020000u
+#define DK_SUPER_STATUS_ABORTED       0x00040000u
+#define DK_SUPER_STATUS_LIMITED       0x00080000u
+
+/* schedule phase codes, as in SUPER_STATUS */
+#define DK_PHASE_OFF              0u
+#define DK_PHASE_HOLD             1u
+#define DK_PHASE_QSET             2u
+#define DK_PHASE_QCAN             3u
+#define DK_PHASE_TSET             4u
+#define DK_PHASE_TADP             5u
+#define DK_PHASE_DTRK             6u
+
 /* COEF_ADDR */
 #define DK_COEF_ADDR_WORD_SHIFT   0u
 #define DK_COEF_ADDR_WORD_MASK    0x00001FFFu
@@ -202,7 +291,9 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_IRQ_RATE_REFUSED       0x00000020u
 #define DK_IRQ_TIMING_LOSS        0x00000040u
 #define DK_IRQ_SATURATION         0x00000080u
-#define DK_IRQ_MASK               0x000000FFu
+#define DK_IRQ_EXPORT_DONE        0x00000100u
+#define DK_IRQ_EXPORT_ABORT       0x00000200u
+#define DK_IRQ_MASK               0x000003FFu
 
 /* ============================================================================
  * Coefficient bus word addresses
@@ -219,6 +310,7 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_CBUS_DC_ACC            0x241u
 #define DK_CBUS_BLW_ACC           0x242u
 #define DK_CBUS_TIM_OFFSET        0x250u
+#define DK_CBUS_DFE_BASE          0x300u
 #define DK_CBUS_TIM_PHASE         0x1000u
 #define DK_CBUS_TIM_INTEG         0x1001u
 
@@ -230,6 +322,7 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_NEXT_CANCELLERS        3u
 #define DK_FFE_TAPS               24u
 #define DK_THP_TAPS               48u
+#define DK_DFE_TAPS               48u
 
 /* stored word widths, sign-extended on reads (AGC gain zero-extended) */
 #define DK_CBUS_ECHO_BITS         26u
@@ -240,6 +333,7 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_CBUS_DC_ACC_BITS       24u
 #define DK_CBUS_BLW_ACC_BITS      24u
 #define DK_CBUS_TIM_BITS          32u
+#define DK_CBUS_DFE_BITS          24u
 
 #define DK_CBUS_PAIR(p)           (DK_CBUS_PAIR_STRIDE * (uint32_t)(p))
 #define DK_CBUS_ECHO(p, k)        (DK_CBUS_PAIR(p) + DK_CBUS_ECHO_BASE + (uint32_t)(k))
@@ -250,6 +344,7 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_CBUS_DC(p)             (DK_CBUS_PAIR(p) + DK_CBUS_DC_ACC)
 #define DK_CBUS_BLW(p)            (DK_CBUS_PAIR(p) + DK_CBUS_BLW_ACC)
 #define DK_CBUS_OFFSET(p)         (DK_CBUS_PAIR(p) + DK_CBUS_TIM_OFFSET)
+#define DK_CBUS_DFE(p, k)         (DK_CBUS_PAIR(p) + DK_CBUS_DFE_BASE + (uint32_t)(k))
 
 static inline uint32_t dk_cbus_echo(unsigned pair, unsigned tap)
 {
@@ -270,6 +365,12 @@ static inline uint32_t dk_cbus_ffe(unsigned pair, unsigned tap)
 static inline uint32_t dk_cbus_thp(unsigned pair, unsigned tap)
 {
     return DK_CBUS_THP(pair, tap);
+}
+
+/* DFE taps are numbered 1 to 48 */
+static inline uint32_t dk_cbus_dfe(unsigned pair, unsigned tap)
+{
+    return DK_CBUS_DFE(pair, tap);
 }
 
 static inline uint32_t dk_cbus_tim_offset(unsigned pair)
@@ -300,6 +401,9 @@ static inline bool dk_cbus_mapped(uint32_t addr, bool ap_build)
         return true;
     }
     if (offset > DK_CBUS_THP_BASE && offset <= DK_CBUS_THP_BASE + DK_THP_TAPS) {
+        return true;
+    }
+    if (offset > DK_CBUS_DFE_BASE && offset <= DK_CBUS_DFE_BASE + DK_DFE_TAPS) {
         return true;
     }
     return offset == DK_CBUS_AGC_GAIN || offset == DK_CBUS_DC_ACC ||

@@ -33,9 +33,9 @@ package dk_pkg;
     return ap_build ? 32 : 64;
   endfunction
 
-  // transmit history depth: taps, largest offset, lanes and the LMS delay
-  function automatic int unsigned hist_len_of(input bit ap_build);
-    return echo_taps_of(ap_build) + 80;
+  // vectors behind an FFE update and ahead of an adjoint error (Wf, Ka)
+  function automatic int unsigned ffe_window_of(input int unsigned lanes);
+    return (FfeTaps + lanes - 2) / lanes;
   endfunction
 
   // ==========================================================================
@@ -142,6 +142,117 @@ package dk_pkg;
   endfunction
 
   // ==========================================================================
+  // Canceller adaptation
+  // ==========================================================================
+
+  localparam int unsigned CancReadLead    = 2;   // regressor read to coefficient write
+  localparam int unsigned CancQuietArrive = CancLatency + 1;  // c_adc to QUIET error
+  localparam int unsigned CancAdjArrive   = 24;  // c_adc(w + Ka) to adjoint error
+  localparam int unsigned CancBlocks      = 8;
+  localparam int unsigned CancOffsetSlots = 12;
+  localparam int unsigned CancOffsetWidth = 8;
+  localparam int unsigned CancGradWidth   = CancWidth + DacWidth + 1;  // lane sum of one tap
+
+  typedef logic [CancOffsetSlots-1:0][CancOffsetWidth-1:0] canc_offsets_t;
+
+  // History index of tap 0 of the last lane in the regressor read of an
+  // update. The step is the clock of the error vector's window (0 .. S-1).
+  function automatic int unsigned canc_update_offset(input rate_e       rate,
+                                                     input bit          ap_build,
+                                                     input bit          adjoint,
+                                                     input int unsigned step);
+    int unsigned lanes;
+    int unsigned period;
+    int unsigned arrive;
+    lanes  = lanes_of(ap_build);
+    period = 1 << strobe_shift(rate, ap_build);
+    arrive = adjoint ? ffe_window_of(lanes) * period + CancAdjArrive : CancQuietArrive;
+    return hist_offset(rate) + lanes * ((arrive + 1 - CancReadLead + step) / period);
+  endfunction
+
+  function automatic bit canc_step_used(input rate_e       rate,
+                                        input bit          ap_build,
+                                        input int unsigned step);
+    return rate_supported(rate, ap_build) && (step < (1 << strobe_shift(rate, ap_build)));
+  endfunction
+
+  // distinct update offsets of a build, in rate, source and step order
+  function automatic canc_offsets_t canc_offset_list(input bit ap_build);
+    canc_offsets_t              list;
+    int unsigned                count;
+    logic [CancOffsetWidth-1:0] value;
+    bit                         known;
+    list  = '0;
+    count = 0;
+    for (int rate = 0; rate < 3; rate++) begin
+      for (int adjoint = 0; adjoint < 2; adjoint++) begin
+        for (int step = 0; step < 4; step++) begin
+          if (canc_step_used(rate_e'(rate), ap_build, step)) begin
+            value = CancOffsetWidth'(canc_update_offset(rate_e'(rate), ap_build, adjoint[0], step));
+            known = 1'b0;
+            for (int i = 0; i < count; i++) begin
+              if (list[i] == value) known = 1'b1;
+            end
+            if (!known) begin
+              list[count] = value;
+              count++;
+            end
+          end
+        end
+      end
+    end
+    return list;
+  endfunction
+
+  // list entry of one rate, source and step
+  function automatic int unsigned canc_offset_index(input rate_e       rate,
+                                                    input bit          ap_build,
+                                                    input bit          adjoint,
+                                                    input int unsigned step);
+    canc_offsets_t              list;
+    logic [CancOffsetWidth-1:0] value;
+    list  = canc_offset_list(ap_build);
+    value = CancOffsetWidth'(canc_update_offset(rate, ap_build, adjoint, step));
+    for (int i = 0; i < CancOffsetSlots; i++) begin
+      if (list[i] == value) return i;
+    end
+    return 0;
+  endfunction
+
+  // entries of the list, which may hold a zero offset
+  function automatic int unsigned canc_offset_count(input bit ap_build);
+    int unsigned count;
+    count = 0;
+    for (int rate = 0; rate < 3; rate++) begin
+      for (int adjoint = 0; adjoint < 2; adjoint++) begin
+        for (int step = 0; step < 4; step++) begin
+          if (canc_step_used(rate_e'(rate), ap_build, step)
+              && canc_offset_index(rate_e'(rate), ap_build, adjoint[0], step) + 1 > count) begin
+            count = canc_offset_index(rate_e'(rate), ap_build, adjoint[0], step) + 1;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned canc_offset_max(input bit ap_build);
+    canc_offsets_t list;
+    int unsigned   best;
+    list = canc_offset_list(ap_build);
+    best = 0;
+    for (int i = 0; i < CancOffsetSlots; i++) begin
+      if (int'(list[i]) > best) best = int'(list[i]);
+    end
+    return best;
+  endfunction
+
+  // transmit history depth: the echo window at the largest update offset
+  function automatic int unsigned hist_len_of(input bit ap_build);
+    return echo_taps_of(ap_build) + canc_offset_max(ap_build) + lanes_of(ap_build) - 1;
+  endfunction
+
+  // ==========================================================================
   // Common structures
   // ==========================================================================
 
@@ -242,6 +353,16 @@ package dk_pkg;
     logic aborted;
     logic limit;
   } exp_evt_t;
+
+  // SUPER_STATUS fields
+  typedef struct packed {
+    phase_e                    phase;
+    logic [AdaptStepWidth-1:0] ffe_shift;  // anneal shift A
+    logic                      active;
+    logic                      done;
+    logic                      aborted;
+    logic                      limited;
+  } super_status_t;
 
   // conditioning events of one pair, aligned to the PCS port cycle
   typedef struct packed {

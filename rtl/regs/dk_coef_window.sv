@@ -63,6 +63,9 @@ module dk_coef_window
     if ((offset > CbusThpBase) && (offset <= CbusThpBase + 10'(ThpTaps))) begin
       return 1'b1;
     end
+    if ((offset > CbusDfeBase) && (offset <= CbusDfeBase + 10'(DfeTaps))) begin
+      return 1'b1;
+    end
     return (offset == CbusAgcGain) || (offset == CbusDcAcc) || (offset == CbusBlwAcc)
         || (offset == CbusTimOffset);
   endfunction

@@ -39,6 +39,9 @@ module dk_regs
   input  logic                                rate_refused_i,
   input  logic [NumPairs-1:0]                 tloss_evt_i,
   input  logic                                tim_sat_i,
+  input  logic [NumPairs-1:0]                 dfe_sat_i,
+  input  exp_evt_t                            exp_evt_i,
+  input  super_status_t                       super_status_i,
 
   // status
   input  logic [NumPairs-1:0]                 thp_ready_i,
@@ -66,15 +69,27 @@ module dk_regs
   localparam logic [11:0] AddrImpCfg       = 12'h028;
   localparam logic [11:0] AddrTimLimit     = 12'h02C;
   localparam logic [11:0] AddrMseTarget    = 12'h030;
+  localparam logic [11:0] AddrAdaptCtrl    = 12'h034;
+  localparam logic [11:0] AddrCancStep     = 12'h038;
+  localparam logic [11:0] AddrFfeStep      = 12'h03C;
   localparam logic [11:0] AddrCoefAddr     = 12'h040;
   localparam logic [11:0] AddrCoefWdata    = 12'h044;
   localparam logic [11:0] AddrCoefRdata    = 12'h048;
   localparam logic [11:0] AddrCoefCmd      = 12'h04C;
   localparam logic [11:0] AddrIrqStatus    = 12'h050;
   localparam logic [11:0] AddrIrqEnable    = 12'h054;
+  localparam logic [11:0] AddrCancStepLive = 12'h058;
+  localparam logic [11:0] AddrFfeStepLive  = 12'h05C;
   localparam logic [11:0] AddrUnderrunCnt  = 12'h060;
   localparam logic [11:0] AddrLoadErrCnt   = 12'h064;
   localparam logic [11:0] AddrTimSatCnt    = 12'h068;
+  localparam logic [11:0] AddrSchedHold    = 12'h070;
+  localparam logic [11:0] AddrSchedSettle  = 12'h074;
+  localparam logic [11:0] AddrFfeInit      = 12'h078;
+  localparam logic [11:0] AddrExportMse    = 12'h07C;
+  localparam logic [11:0] AddrExportDwell  = 12'h080;
+  localparam logic [11:0] AddrSuperStatus  = 12'h084;
+  localparam logic [11:0] AddrExpLimitCnt  = 12'h088;
 
   localparam logic [11:0] AddrPairBase     = 12'h100;
   localparam logic [11:0] AddrPairEnd      = 12'h200;
@@ -92,11 +107,16 @@ module dk_regs
     PairTlossCnt   = 4'd8,
     PairMse        = 4'd9,
     PairSnrMargin  = 4'd10,
-    PairPhase      = 4'd11
+    PairPhase      = 4'd11,
+    PairSatDfe     = 4'd12
   } pair_reg_e;
 
-  localparam int unsigned PairCounters = 9;
-  localparam int unsigned CountWidth   = 16;
+  localparam int unsigned PairRegs   = 13;
+  localparam int unsigned CountWidth = 16;
+
+  function automatic logic pair_counter(input logic [3:0] index);
+    return (index < PairMse) || (index == PairSatDfe);
+  endfunction
 
   localparam logic [31:0] IdValue         = 32'h444B_0100;
   localparam logic [31:0] BuildValue      = {16'(echo_taps_of(ApBuild)),
@@ -109,6 +129,13 @@ module dk_regs
   localparam logic [31:0] ImpCfgReset     = 32'h0040_0000;
   localparam logic [31:0] TimLimitReset   = 32'h0000_0002;
   localparam logic [31:0] MseTargetReset  = 32'h0000_0D9A;
+  localparam logic [31:0] CancStepReset   = 32'h000A_0A07;
+  localparam logic [31:0] FfeStepReset    = 32'h0006_0B08;
+  localparam logic [31:0] SchedHoldReset  = 32'h0800_0040;
+  localparam logic [31:0] SchedSetReset   = 32'h0400_0400;
+  localparam logic [31:0] FfeInitReset    = 32'h0000_4000;
+  localparam logic [31:0] ExpMseReset     = 32'h0000_0400;
+  localparam logic [31:0] ExpDwellReset   = 32'h0000_0100;
 
   localparam logic [31:0] CtrlMask        = 32'h0000_000F;
   localparam logic [31:0] LoopStepMask    = 32'h000F_1F0F;
@@ -117,7 +144,13 @@ module dk_regs
   localparam logic [31:0] ImpCfgMask      = 32'hFFFF_03FF;
   localparam logic [31:0] TimLimitMask    = 32'h0000_0007;
   localparam logic [31:0] MseTargetMask   = 32'h00FF_FFFF;
-  localparam logic [31:0] IrqMask         = 32'h0000_00FF;
+  localparam logic [31:0] AdaptCtrlMask   = 32'h0000_010F;
+  localparam logic [31:0] StepMask        = 32'h001F_1F1F;
+  localparam logic [31:0] SchedMask       = 32'hFFFF_FFFF;
+  localparam logic [31:0] FfeInitMask     = 32'h000F_FFFF;
+  localparam logic [31:0] ExpMseMask      = 32'h00FF_FFFF;
+  localparam logic [31:0] ExpDwellMask    = 32'h0000_FFFF;
+  localparam logic [31:0] IrqMask         = 32'h0000_03FF;
 
   // interrupt status bits
   localparam int unsigned IrqAdcMissing    = 0;
@@ -128,7 +161,9 @@ module dk_regs
   localparam int unsigned IrqRateRefused   = 5;
   localparam int unsigned IrqTimingLoss    = 6;
   localparam int unsigned IrqSaturation    = 7;
-  localparam int unsigned IrqBits          = 8;
+  localparam int unsigned IrqExportDone    = 8;
+  localparam int unsigned IrqExportAbort   = 9;
+  localparam int unsigned IrqBits          = 10;
 
   // ==========================================================================
   // Decode
@@ -150,16 +185,19 @@ module dk_regs
     mapped    = 1'b1;
     read_only = 1'b0;
     if (in_pair) begin
-      mapped    = addr[5:2] <= PairPhase;
-      read_only = addr[5:2] >= PairMse;
+      mapped    = addr[5:2] <= PairSatDfe;
+      read_only = !pair_counter(addr[5:2]);
     end else begin
       case (addr)
-        AddrId, AddrBuild, AddrStatus, AddrLoopStepLive, AddrTimStepLive, AddrCoefRdata: begin
+        AddrId, AddrBuild, AddrStatus, AddrLoopStepLive, AddrTimStepLive, AddrCoefRdata,
+        AddrCancStepLive, AddrFfeStepLive, AddrSuperStatus: begin
           read_only = 1'b1;
         end
         AddrCtrl, AddrCommit, AddrLoopStep, AddrTimStep, AddrAgcTarget, AddrImpCfg,
-        AddrTimLimit, AddrMseTarget, AddrCoefAddr, AddrCoefWdata, AddrCoefCmd,
-        AddrIrqStatus, AddrIrqEnable, AddrUnderrunCnt, AddrLoadErrCnt, AddrTimSatCnt: begin
+        AddrTimLimit, AddrMseTarget, AddrAdaptCtrl, AddrCancStep, AddrFfeStep,
+        AddrCoefAddr, AddrCoefWdata, AddrCoefCmd, AddrIrqStatus, AddrIrqEnable,
+        AddrUnderrunCnt, AddrLoadErrCnt, AddrTimSatCnt, AddrSchedHold, AddrSchedSettle,
+        AddrFfeInit, AddrExportMse, AddrExportDwell, AddrExpLimitCnt: begin
           read_only = 1'b0;
         end
         default: begin
@@ -175,10 +213,12 @@ module dk_regs
 
   // A transfer cycle is a setup cycle or an access cycle still waiting. The
   // outcome for the next cycle is decided in it and registered. An access
-  // phase without a setup cycle out of reset is never answered, so a transfer
-  // begun before the first cycle out of reset is not taken.
+  // phase with no setup cycle seen out of reset, such as a transfer begun in
+  // reset, is an orphan and is answered with an error so that it cannot wait
+  // forever.
   logic        xfer;
   logic        setup;
+  logic        orphan;
   logic        busy_q;
   logic        done;
   logic        write;
@@ -193,7 +233,8 @@ module dk_regs
   logic [31:0] prdata_q;
 
   assign setup = psel_i && !penable_i;
-  assign xfer  = setup || (psel_i && penable_i && busy_q && !pready_q);
+  assign xfer   = setup || (psel_i && penable_i && busy_q && !pready_q);
+  assign orphan = psel_i && penable_i && !busy_q && !pready_q;
   assign done  = psel_i && penable_i && pready_q;
   assign write = done && pwrite_i && !pslverr_q;
 
@@ -208,8 +249,8 @@ module dk_regs
       prdata_q  <= '0;
     end else begin
       busy_q    <= setup || (busy_q && psel_i && !done);
-      pready_q  <= xfer && !wait_access;
-      pslverr_q <= xfer && !wait_access && error;
+      pready_q  <= (xfer && !wait_access) || orphan;
+      pslverr_q <= (xfer && !wait_access && error) || orphan;
       prdata_q  <= (xfer && !wait_access && !error && !pwrite_i) ? read_value : '0;
     end
   end
@@ -274,6 +315,16 @@ module dk_regs
   logic [31:0] imp_cfg_q;
   logic [31:0] tim_limit_q;
   logic [31:0] mse_target_q;
+  logic [31:0] adapt_ctrl_q;
+  logic [31:0] canc_step_q;
+  logic [31:0] ffe_step_q;
+  logic [31:0] canc_live_q;
+  logic [31:0] ffe_live_q;
+  logic [31:0] sched_hold_q;
+  logic [31:0] sched_settle_q;
+  logic [31:0] ffe_init_q;
+  logic [31:0] export_mse_q;
+  logic [31:0] export_dwell_q;
   logic [31:0] irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,12 +337,24 @@ module dk_regs
       agc_target_q <= AgcTargetReset;
       imp_cfg_q    <= ImpCfgReset;
       tim_limit_q  <= TimLimitReset;
-      mse_target_q <= MseTargetReset;
-      irq_enable_q <= '0;
+      mse_target_q   <= MseTargetReset;
+      adapt_ctrl_q   <= '0;
+      canc_step_q    <= CancStepReset;
+      ffe_step_q     <= FfeStepReset;
+      canc_live_q    <= CancStepReset;
+      ffe_live_q     <= FfeStepReset;
+      sched_hold_q   <= SchedHoldReset;
+      sched_settle_q <= SchedSetReset;
+      ffe_init_q     <= FfeInitReset;
+      export_mse_q   <= ExpMseReset;
+      export_dwell_q <= ExpDwellReset;
+      irq_enable_q   <= '0;
     end else begin
       if (commit) begin
         loop_live_q <= loop_step_q;
         tim_live_q  <= tim_step_q;
+        canc_live_q <= canc_step_q;
+        ffe_live_q  <= ffe_step_q;
       end
       if (write) begin
         case (addr)
@@ -301,8 +364,16 @@ module dk_regs
           AddrAgcTarget: agc_target_q <= merge(agc_target_q, AgcTargetMask);
           AddrImpCfg:    imp_cfg_q    <= merge(imp_cfg_q, ImpCfgMask);
           AddrTimLimit:  tim_limit_q  <= merge(tim_limit_q, TimLimitMask);
-          AddrMseTarget: mse_target_q <= merge(mse_target_q, MseTargetMask);
-          AddrIrqEnable: irq_enable_q <= merge(irq_enable_q, IrqMask);
+          AddrMseTarget:   mse_target_q   <= merge(mse_target_q, MseTargetMask);
+          AddrAdaptCtrl:   adapt_ctrl_q   <= merge(adapt_ctrl_q, AdaptCtrlMask);
+          AddrCancStep:    canc_step_q    <= merge(canc_step_q, StepMask);
+          AddrFfeStep:     ffe_step_q     <= merge(ffe_step_q, StepMask);
+          AddrSchedHold:   sched_hold_q   <= merge(sched_hold_q, SchedMask);
+          AddrSchedSettle: sched_settle_q <= merge(sched_settle_q, SchedMask);
+          AddrFfeInit:     ffe_init_q     <= merge(ffe_init_q, FfeInitMask);
+          AddrExportMse:   export_mse_q   <= merge(export_mse_q, ExpMseMask);
+          AddrExportDwell: export_dwell_q <= merge(export_dwell_q, ExpDwellMask);
+          AddrIrqEnable:   irq_enable_q   <= merge(irq_enable_q, IrqMask);
           default: ;
         endcase
       end
@@ -326,6 +397,24 @@ module dk_regs
     cfg_o.tim_ko_shift = tim_live_q[20:16];
     cfg_o.tim_limit    = tim_limit_q[2:0];
     cfg_o.mse_target   = mse_target_q[23:0];
+    cfg_o.echo_en      = adapt_ctrl_q[0];
+    cfg_o.next_en      = adapt_ctrl_q[1];
+    cfg_o.ffe_en       = adapt_ctrl_q[2];
+    cfg_o.dfe_en       = adapt_ctrl_q[3];
+    cfg_o.sched_en     = adapt_ctrl_q[8];
+    cfg_o.canc_q_shift = canc_live_q[4:0];
+    cfg_o.canc_t_shift = canc_live_q[12:8];
+    cfg_o.canc_d_shift = canc_live_q[20:16];
+    cfg_o.ffe_start    = ffe_live_q[4:0];
+    cfg_o.ffe_floor    = ffe_live_q[12:8];
+    cfg_o.dfe_shift    = ffe_live_q[20:16];
+    cfg_o.holdoff      = sched_hold_q[15:0];
+    cfg_o.anneal       = sched_hold_q[31:16];
+    cfg_o.q_settle     = sched_settle_q[15:0];
+    cfg_o.t_settle     = sched_settle_q[31:16];
+    cfg_o.ffe_init     = ffe_init_q[19:0];
+    cfg_o.export_mse   = export_mse_q[23:0];
+    cfg_o.export_dwell = export_dwell_q[15:0];
   end
 
   // ==========================================================================
@@ -336,23 +425,36 @@ module dk_regs
   logic [IrqBits-1:0]  irq_clear;
   logic [IrqBits-1:0]  irq_status_q;
   logic                irq_q;
-  logic [NumPairs-1:0] pair_sat;
+
+  // Receive and timing events arrive from registers without the flush mask,
+  // which is applied here because no event is reported in the flush cycle.
+  cond_evt_t [NumPairs-1:0] cond_evt;
+  logic [NumPairs-1:0]      tloss_evt;
+  logic                     tim_sat_evt;
+  logic [NumPairs-1:0]      pair_sat;
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
-      pair_sat[p] = cond_evt_i[p].sat || echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p];
+      cond_evt[p] = ctrl_i.flush ? '0 : cond_evt_i[p];
+      pair_sat[p] = cond_evt[p].sat || echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p]
+                    || dfe_sat_i[p];
     end
+    tloss_evt   = ctrl_i.flush ? '0 : tloss_evt_i;
+    tim_sat_evt = tim_sat_i && !ctrl_i.flush;
+
     irq_event = '0;
     for (int p = 0; p < NumPairs; p++) begin
-      irq_event[IrqAdcMissing]   |= cond_evt_i[p].adc_missing;
-      irq_event[IrqAdcOffstrobe] |= cond_evt_i[p].adc_offstrobe;
+      irq_event[IrqAdcMissing]   |= cond_evt[p].adc_missing;
+      irq_event[IrqAdcOffstrobe] |= cond_evt[p].adc_offstrobe;
     end
     irq_event[IrqUnderrun]      = tx_evt_i.underrun;
     irq_event[IrqLoadError]     = tx_evt_i.load_error;
     irq_event[IrqThpIncomplete] = tx_evt_i.incomplete;
     irq_event[IrqRateRefused]   = rate_refused_i;
-    irq_event[IrqTimingLoss]    = |tloss_evt_i;
-    irq_event[IrqSaturation]    = |pair_sat || tim_sat_i;
+    irq_event[IrqTimingLoss]    = |tloss_evt;
+    irq_event[IrqSaturation]    = |pair_sat || tim_sat_evt;
+    irq_event[IrqExportDone]    = exp_evt_i.done;
+    irq_event[IrqExportAbort]   = exp_evt_i.aborted;
   end
 
   assign irq_clear = (write && (addr == AddrIrqStatus) && pstrb_i[0]) ? pwdata_i[IrqBits-1:0] : '0;
@@ -377,7 +479,8 @@ module dk_regs
   logic [CountWidth-1:0] underrun_count;
   logic [CountWidth-1:0] load_error_count;
   logic [CountWidth-1:0] tim_sat_count;
-  logic [NumPairs-1:0][PairCounters-1:0][CountWidth-1:0] pair_count;
+  logic [CountWidth-1:0] limit_count;
+  logic [NumPairs-1:0][PairRegs-1:0][CountWidth-1:0] pair_count;
 
   assign clear = write && pstrb_i[0];
 
@@ -407,33 +510,54 @@ module dk_regs
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .clear_i (clear && (addr == AddrTimSatCnt)),
-    .event_i (tim_sat_i),
+    .event_i (tim_sat_evt),
     .count_o (tim_sat_count)
   );
 
+  dk_counter #(
+    .Width (CountWidth)
+  ) u_limit_count (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .clear_i (clear && (addr == AddrExpLimitCnt)),
+    .event_i (exp_evt_i.limit),
+    .count_o (limit_count)
+  );
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    logic [PairCounters-1:0] pair_event;
+    logic [PairRegs-1:0] pair_event;
 
-    assign pair_event[PairSatCond]    = cond_evt_i[p].sat;
-    assign pair_event[PairSatEcho]    = echo_sat_i[p];
-    assign pair_event[PairSatNext]    = next_sat_i[p];
-    assign pair_event[PairSatFfe]     = ffe_sat_i[p];
-    assign pair_event[PairClipCnt]    = cond_evt_i[p].clip;
-    assign pair_event[PairImpCnt]     = cond_evt_i[p].impulse;
-    assign pair_event[PairAdcMissCnt] = cond_evt_i[p].adc_missing;
-    assign pair_event[PairAdcOffCnt]  = cond_evt_i[p].adc_offstrobe;
-    assign pair_event[PairTlossCnt]   = tloss_evt_i[p];
+    always_comb begin
+      pair_event                 = '0;
+      pair_event[PairSatCond]    = cond_evt[p].sat;
+      pair_event[PairSatEcho]    = echo_sat_i[p];
+      pair_event[PairSatNext]    = next_sat_i[p];
+      pair_event[PairSatFfe]     = ffe_sat_i[p];
+      pair_event[PairClipCnt]    = cond_evt[p].clip;
+      pair_event[PairImpCnt]     = cond_evt[p].impulse;
+      pair_event[PairAdcMissCnt] = cond_evt[p].adc_missing;
+      pair_event[PairAdcOffCnt]  = cond_evt[p].adc_offstrobe;
+      pair_event[PairTlossCnt]   = tloss_evt[p];
+      pair_event[PairSatDfe]     = dfe_sat_i[p];
+    end
 
-    for (genvar c = 0; c < PairCounters; c++) begin : g_count
-      dk_counter #(
-        .Width (CountWidth)
-      ) u_count (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .clear_i (clear && in_pair && (pair_index == 2'(p)) && (addr[5:2] == 4'(c))),
-        .event_i (pair_event[c]),
-        .count_o (pair_count[p][c])
-      );
+    logic unused_status_slots;
+    assign unused_status_slots = ^pair_event[PairPhase:PairMse];
+
+    for (genvar c = 0; c < PairRegs; c++) begin : g_count
+      if (pair_counter(4'(c))) begin : g_counter
+        dk_counter #(
+          .Width (CountWidth)
+        ) u_count (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .clear_i (clear && in_pair && (pair_index == 2'(p)) && (addr[5:2] == 4'(c))),
+          .event_i (pair_event[c]),
+          .count_o (pair_count[p][c])
+        );
+      end else begin : g_status
+        assign pair_count[p][c] = '0;
+      end
     end : g_count
   end : g_pair
 
@@ -442,8 +566,12 @@ module dk_regs
   // ==========================================================================
 
   logic [31:0] status;
+  logic [31:0] super_status;
 
-  assign status = {23'd0, full_retrain_i, thp_ready_i, ctrl_i.mode, ctrl_i.rate};
+  assign status       = {23'd0, full_retrain_i, thp_ready_i, ctrl_i.mode, ctrl_i.rate};
+  assign super_status = {12'd0, super_status_i.limited, super_status_i.aborted,
+                         super_status_i.done, super_status_i.active, 3'd0,
+                         super_status_i.ffe_shift, 5'd0, super_status_i.phase};
 
   always_comb begin
     read_value = '0;
@@ -453,7 +581,7 @@ module dk_regs
         PairSnrMargin: read_value = 32'(margin_i[pair_index]);
         PairPhase:     read_value = 32'(phase_i[pair_index]);
         default: begin
-          if (addr[5:2] < 4'(PairCounters)) begin
+          if (addr[5:2] < 4'(PairRegs)) begin
             read_value = 32'(pair_count[pair_index][addr[5:2]]);
           end
         end
@@ -472,6 +600,18 @@ module dk_regs
         AddrImpCfg:       read_value = imp_cfg_q;
         AddrTimLimit:     read_value = tim_limit_q;
         AddrMseTarget:    read_value = mse_target_q;
+        AddrAdaptCtrl:    read_value = adapt_ctrl_q;
+        AddrCancStep:     read_value = canc_step_q;
+        AddrFfeStep:      read_value = ffe_step_q;
+        AddrCancStepLive: read_value = canc_live_q;
+        AddrFfeStepLive:  read_value = ffe_live_q;
+        AddrSchedHold:    read_value = sched_hold_q;
+        AddrSchedSettle:  read_value = sched_settle_q;
+        AddrFfeInit:      read_value = ffe_init_q;
+        AddrExportMse:    read_value = export_mse_q;
+        AddrExportDwell:  read_value = export_dwell_q;
+        AddrSuperStatus:  read_value = super_status;
+        AddrExpLimitCnt:  read_value = 32'(limit_count);
         AddrCoefAddr:     read_value = coef_addr;
         AddrCoefWdata:    read_value = coef_wdata;
         AddrCoefRdata:    read_value = coef_rdata;
@@ -486,7 +626,7 @@ module dk_regs
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, ctrl_i.flush};
+  assign unused_inputs = ^pprot_i;
 
   // ==========================================================================
   // Assertions
@@ -508,6 +648,9 @@ module dk_regs
   `DK_ASSERT(a_ready_in_access, pready_o |-> (psel_i && penable_i), clk_i, rst_ni)
   `DK_ASSERT(a_error_with_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
   `DK_ASSERT(a_rdata_with_ready, (prdata_o != '0) |-> pready_o, clk_i, rst_ni)
+  `DK_ASSERT(a_orphan_answered, orphan |=> (pready_o && pslverr_o), clk_i, rst_ni)
+  `DK_ASSERT(a_access_answered, (psel_i && penable_i && !pready_o) |-> (busy_q || orphan),
+             clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */

@@ -14,18 +14,18 @@ module dk_rxcond
   input  logic                              rst_ni,
   input  ctrl_t                             ctrl_i,
   input  cfg_t                              cfg_i,
-  input  logic                              hold_i,
+  input  adapt_t                            adapt_i,
   input  logic [1:0]                        pair_i,
 
   // converter
   input  logic                              adc_valid_i,
   input  logic [Lanes-1:0][AdcWidth-1:0]    adc_data_i,
 
-  // slicer error for the baseline-wander loop
-  input  logic                              err_valid_i,
-  input  mode_e                             err_mode_i,
-  input  flags_t                            err_flags_i,
-  input  logic [Lanes-1:0][ErrWidth-1:0]    err_i,
+  // slicer error for the baseline-wander loop, one cycle ahead of the PCS port
+  input  logic                              blw_valid_i,
+  input  mode_e                             blw_mode_i,
+  input  flags_t                            blw_flags_i,
+  input  logic [Lanes-1:0][ErrWidth-1:0]    blw_err_i,
 
   // conditioned samples
   output logic                              cond_valid_o,
@@ -54,7 +54,10 @@ module dk_rxcond
   localparam int unsigned BlwGain     = 6;
   localparam int unsigned BlwShift    = 8;
   localparam int unsigned EvtStage    = RxLatency;
+  localparam int unsigned BlwStage    = RxLatency - 1;
   localparam int unsigned OutStage    = CondLatency;
+  localparam int unsigned BusWidth    = LoopAccWidth + 1;
+  localparam int unsigned BusWords    = 3;
 
   localparam logic [LoopAccWidth-1:0] GaReset = 24'h100000;
   localparam logic [AdcWidth-1:0]     AdcMin  = {1'b1, {(AdcWidth-1){1'b0}}};
@@ -83,56 +86,54 @@ module dk_rxcond
   // Coefficient bus port
   // ==========================================================================
 
-  cbus_req_t req_q;
-  logic      req_pair;
-  logic      ga_sel;
-  logic      da_sel;
-  logic      ba_sel;
-  logic      ga_wr;
-  logic      da_wr;
-  logic      ba_wr;
-  cbus_rsp_t rsp_d;
-  cbus_rsp_t rsp_q;
+  // Words GA, DA and BA at 0x240 to 0x242 of the pair. GA is unsigned, so the
+  // port carries one extra bit to read it zero-extended and the others
+  // sign-extended.
+  logic                        bus_hit;
+  logic [1:0]                  bus_index;
+  logic                        bus_write;
+  logic [1:0]                  bus_word;
+  logic [BusWidth-1:0]         bus_wdata;
+  logic [BusWidth-1:0]         bus_rword;
+  logic [LoopAccWidth-1:0]     loop_wdata;
+  logic                        ga_wr;
+  logic                        da_wr;
+  logic                        ba_wr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-    end else begin
-      req_q <= cbus_req_i;
-    end
-  end
+  assign bus_hit   = (cbus_req_i.addr[CbusAddrWidth-1:10] == 3'(pair_i))
+                  && (cbus_req_i.addr[9:2] == CbusAgcGain[9:2])
+                  && (cbus_req_i.addr[1:0] != 2'd3);
+  assign bus_index = cbus_req_i.addr[1:0];
 
-  assign req_pair = req_q.valid && (req_q.addr[CbusAddrWidth-1:10] == 3'(pair_i));
-  assign ga_sel   = req_pair && (req_q.addr[9:0] == CbusAgcGain);
-  assign da_sel   = req_pair && (req_q.addr[9:0] == CbusDcAcc);
-  assign ba_sel   = req_pair && (req_q.addr[9:0] == CbusBlwAcc);
-  assign ga_wr    = ga_sel && req_q.write;
-  assign da_wr    = da_sel && req_q.write;
-  assign ba_wr    = ba_sel && req_q.write;
+  dk_cbus_port #(
+    .Words     (BusWords),
+    .DataWidth (BusWidth),
+    .Signed    (1'b1)
+  ) u_cbus_port (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (cbus_req_i),
+    .hit_i   (bus_hit),
+    .index_i (bus_index),
+    .write_o (bus_write),
+    .index_o (bus_word),
+    .wdata_o (bus_wdata),
+    .rword_i (bus_rword),
+    .rsp_o   (cbus_rsp_o)
+  );
 
   always_comb begin
-    rsp_d = '0;
-    if (!req_q.write) begin
-      rsp_d.hit = ga_sel || da_sel || ba_sel;
-      if (ga_sel) begin
-        rsp_d.rdata = CbusDataWidth'(ga_q);
-      end else if (da_sel) begin
-        rsp_d.rdata = CbusDataWidth'(da_q);
-      end else if (ba_sel) begin
-        rsp_d.rdata = CbusDataWidth'(ba_q);
-      end
-    end
+    case (bus_word)
+      2'd0:    bus_rword = {1'b0, ga_q};
+      2'd1:    bus_rword = {da_q[LoopAccWidth-1], da_q};
+      default: bus_rword = {ba_q[LoopAccWidth-1], ba_q};
+    endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= rsp_d;
-    end
-  end
-
-  assign cbus_rsp_o = rsp_q;
+  assign loop_wdata = bus_wdata[LoopAccWidth-1:0];
+  assign ga_wr      = bus_write && (bus_word == 2'd0);
+  assign da_wr      = bus_write && (bus_word == 2'd1);
+  assign ba_wr      = bus_write && (bus_word == 2'd2);
 
   // ==========================================================================
   // Capture and flags (c)
@@ -248,6 +249,7 @@ module dk_rxcond
   logic sat3;
   logic sat4;
   logic sat5;
+  logic blw_sat;
   tag_t [EvtStage:2] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,6 +270,7 @@ module dk_rxcond
       for (int s = 7; s <= EvtStage; s++) begin
         tag_q[s] <= tag_q[s-1];
       end
+      tag_q[EvtStage].sat <= tag_q[BlwStage].sat || blw_sat;
     end
   end
 
@@ -332,19 +335,22 @@ module dk_rxcond
     ga_next3 = LoopAccWidth'(sat_u(ga_sum3, LoopAccWidth));
   end
 
-  assign agc_update = tag_q[3].valid && (tag_q[3].flags == '0) && cfg_i.agc_en && !hold_i
-                      && !ctrl_i.flush;
+  assign agc_update = tag_q[3].valid && (tag_q[3].flags == '0) && cfg_i.agc_en
+                      && !adapt_i.agc_hold && !ctrl_i.flush;
   assign sat3       = agc_update && sat_u_hit(ga_sum3, LoopAccWidth);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ga_q <= GaReset;
-    end else if (ga_wr) begin
-      ga_q <= req_q.wdata[LoopAccWidth-1:0];
-    end else if (agc_update) begin
-      ga_q <= ga_next3;
-    end
-  end
+  dk_loop_reg #(
+    .Width      (LoopAccWidth),
+    .ResetValue (GaReset)
+  ) u_ga (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .write_i  (ga_wr),
+    .wdata_i  (loop_wdata),
+    .update_i (agc_update),
+    .next_i   (ga_next3),
+    .state_o  (ga_q)
+  );
 
   // ==========================================================================
   // DC removal (c+4)
@@ -383,20 +389,23 @@ module dk_rxcond
     da_next4 = LoopAccWidth'(sat_s(wide_t'(da_sum4), LoopAccWidth));
   end
 
-  assign dc_update = tag_q[4].valid && (tag_q[4].flags == '0) && cfg_i.dc_en && !hold_i
-                     && !ctrl_i.flush;
+  assign dc_update = tag_q[4].valid && (tag_q[4].flags == '0) && cfg_i.dc_en
+                     && !adapt_i.dc_hold && !ctrl_i.flush;
   assign sat4      = (tag_q[4].valid && z_sat4)
                      || (dc_update && sat_s_hit(wide_t'(da_sum4), LoopAccWidth));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      da_q <= '0;
-    end else if (da_wr) begin
-      da_q <= req_q.wdata[LoopAccWidth-1:0];
-    end else if (dc_update) begin
-      da_q <= da_next4;
-    end
-  end
+  dk_loop_reg #(
+    .Width      (LoopAccWidth),
+    .ResetValue ('0)
+  ) u_da (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .write_i  (da_wr),
+    .wdata_i  (loop_wdata),
+    .update_i (dc_update),
+    .next_i   (da_next4),
+    .state_o  (da_q)
+  );
 
   // ==========================================================================
   // Baseline-wander removal (c+5)
@@ -437,34 +446,95 @@ module dk_rxcond
     end
   end
 
-  // BLW state update from the slicer error of the vector (c+20)
-  logic signed [ErrSumWidth-1:0] err_sum;
+  // ==========================================================================
+  // Baseline-wander update (c+20)
+  // ==========================================================================
+
+  // The slicer error arrives in c+19 and is registered here for the update
+  // in c+20, which reads its enable, hold and shift in that cycle.
+  localparam int unsigned BlwStepWidth = ErrSumWidth + BlwGain;
+
+  logic signed [ErrSumWidth-1:0]  err_sum;
+  logic signed [BlwStepWidth-1:0] step_q;
+  logic                          blw_pend_q;
+  logic                          blw_ready;
+  wide_t                         blw_step;
   wide_t                         ba_sum;
   logic                          blw_update;
-  logic                          blw_sat;
+  logic [LoopAccWidth-1:0]       ba_next;
 
   always_comb begin
     err_sum = '0;
     for (int l = 0; l < Lanes; l++) begin
-      err_sum += ErrSumWidth'($signed(err_i[l]));
+      err_sum += ErrSumWidth'($signed(blw_err_i[l]));
     end
-    ba_sum = wide_t'(ba_q) + ((wide_t'(err_sum) <<< BlwGain) >>> cfg_i.blw_shift);
   end
 
-  assign blw_update = err_valid_i && (err_flags_i == '0)
-                      && ((err_mode_i == ModeTrain) || (err_mode_i == ModeData))
-                      && cfg_i.blw_en && !hold_i && !ctrl_i.flush;
-  assign blw_sat    = blw_update && sat_s_hit(ba_sum, LoopAccWidth);
+  assign blw_ready = blw_valid_i && (blw_flags_i == '0)
+                     && ((blw_mode_i == ModeTrain) || (blw_mode_i == ModeData)) && !ctrl_i.flush;
+
+  // Update formed in c+19 from the enable, hold and shift of that cycle, and
+  // added to the state in c+20.
+  wide_t ahead_step;
+  logic  ahead_take;
+
+  assign ahead_step = (wide_t'(err_sum) <<< BlwGain) >>> cfg_i.blw_shift;
+  assign ahead_take = blw_ready && cfg_i.blw_en && !adapt_i.blw_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ba_q <= '0;
-    end else if (ba_wr) begin
-      ba_q <= req_q.wdata[LoopAccWidth-1:0];
-    end else if (blw_update) begin
-      ba_q <= LoopAccWidth'(sat_s(ba_sum, LoopAccWidth));
+      blw_pend_q <= 1'b0;
+      step_q     <= '0;
+    end else begin
+      blw_pend_q <= ahead_take;
+      if (ahead_take) begin
+        step_q <= BlwStepWidth'(ahead_step);
+      end
     end
   end
+
+  assign blw_step   = wide_t'(step_q);
+  assign ba_sum     = wide_t'(ba_q) + blw_step;
+  assign ba_next    = LoopAccWidth'(sat_s(ba_sum, LoopAccWidth));
+  assign blw_update = blw_pend_q && !ctrl_i.flush;
+
+  // Saturation event, judged in c+19 so that it leaves from a register in c+20.
+  // The state the next update meets is the bus write or the update landing
+  // now, and the two steps are summed at once rather than one after the other.
+  wide_t ahead_bus;
+  wide_t ahead_both;
+  wide_t ahead_idle;
+  logic  ahead_hit;
+
+  assign ahead_bus  = wide_t'($signed(loop_wdata)) + ahead_step;
+  assign ahead_both = wide_t'(ba_q) + blw_step + ahead_step;
+  assign ahead_idle = wide_t'(ba_q) + ahead_step;
+  always_comb begin
+    if (ba_wr) begin
+      ahead_hit = sat_s_hit(ahead_bus, LoopAccWidth);
+    end else if (blw_update && sat_s_hit(ba_sum, LoopAccWidth)) begin
+      ahead_hit = ba_sum[WideWidth-1] ? (ahead_step < 0) : (ahead_step > 0);
+    end else if (blw_update) begin
+      ahead_hit = sat_s_hit(ahead_both, LoopAccWidth);
+    end else begin
+      ahead_hit = sat_s_hit(ahead_idle, LoopAccWidth);
+    end
+  end
+
+  assign blw_sat = ahead_take && ahead_hit;
+
+  dk_loop_reg #(
+    .Width      (LoopAccWidth),
+    .ResetValue ('0)
+  ) u_ba (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .write_i  (ba_wr),
+    .wdata_i  (loop_wdata),
+    .update_i (blw_update),
+    .next_i   (ba_next),
+    .state_o  (ba_q)
+  );
 
   // ==========================================================================
   // Outputs
@@ -475,23 +545,28 @@ module dk_rxcond
   assign cond_flags_o = tag_q[OutStage].flags;
   assign cond_data_o  = s6_q;
 
-  // nothing is reported in the flush cycle
+  // events leave unmasked, the register file drops those of the flush cycle
   always_comb begin
-    evt_o = '0;
-    if (!ctrl_i.flush) begin
-      evt_o.adc_missing   = tag_q[EvtStage].missing;
-      evt_o.adc_offstrobe = off_q[EvtStage];
-      evt_o.clip          = tag_q[EvtStage].clip;
-      evt_o.impulse       = tag_q[EvtStage].impulse;
-      evt_o.sat           = tag_q[EvtStage].sat || blw_sat;
-    end
+    evt_o               = '0;
+    evt_o.adc_missing   = tag_q[EvtStage].missing;
+    evt_o.adc_offstrobe = off_q[EvtStage];
+    evt_o.clip          = tag_q[EvtStage].clip;
+    evt_o.impulse       = tag_q[EvtStage].impulse;
+    evt_o.sat           = tag_q[EvtStage].sat;
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.echo_en, cfg_i.next_en, cfg_i.ffe_en, cfg_i.dfe_en, cfg_i.sched_en, cfg_i.canc_q_shift, cfg_i.canc_t_shift, cfg_i.canc_d_shift, cfg_i.ffe_start, cfg_i.ffe_floor, cfg_i.dfe_shift, cfg_i.holdoff, cfg_i.anneal, cfg_i.q_settle, cfg_i.t_settle, cfg_i.ffe_init, cfg_i.export_mse, cfg_i.export_dwell,
-                         ctrl_i.rate, cfg_i.tim_en, cfg_i.tim_kp_shift, cfg_i.tim_ki_shift,
-                           cfg_i.tim_ko_shift, cfg_i.tim_limit, cfg_i.mse_target,
-                           req_q.wdata[CbusDataWidth-1:LoopAccWidth]};
+  assign unused_inputs = ^{cfg_i.tim_en, cfg_i.tim_kp_shift, cfg_i.tim_ki_shift, cfg_i.tim_ko_shift,
+                           cfg_i.tim_limit, cfg_i.mse_target, cfg_i.echo_en, cfg_i.next_en,
+                           cfg_i.ffe_en, cfg_i.dfe_en, cfg_i.sched_en, cfg_i.canc_q_shift,
+                           cfg_i.canc_t_shift, cfg_i.canc_d_shift, cfg_i.ffe_start,
+                           cfg_i.ffe_floor, cfg_i.dfe_shift, cfg_i.holdoff, cfg_i.anneal,
+                           cfg_i.q_settle, cfg_i.t_settle, cfg_i.ffe_init, cfg_i.export_mse,
+                           cfg_i.export_dwell, ctrl_i.rate, adapt_i.tim_hold, adapt_i.echo_en,
+                           adapt_i.next_en, adapt_i.canc_quiet, adapt_i.canc_shift,
+                           adapt_i.ffe_en, adapt_i.ffe_shift, adapt_i.ffe_init, adapt_i.dfe_en,
+                           adapt_i.dfe_upd, adapt_i.dfe_shift, adapt_i.dfe_init,
+                           bus_wdata[BusWidth-1:LoopAccWidth]};
 
   // ==========================================================================
   // Assertions
@@ -500,28 +575,34 @@ module dk_rxcond
   // The reset also disables the properties, which Verilator reads as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
 
-  `DK_ASSERT(CondLatency_A, cond_valid_o |-> $past(ctrl_i.strobe, OutStage), clk_i, rst_ni)
-  `DK_ASSERT(CondModeTravels_A, cond_valid_o |-> (cond_mode_o == $past(ctrl_i.mode, OutStage - 1)),
-             clk_i, rst_ni)
-  `DK_ASSERT(CondMissingFlagged_A, cond_valid_o && $past(!adc_valid_i, OutStage)
+  `DK_ASSERT(a_cond_latency, cond_valid_o |-> $past(ctrl_i.strobe, OutStage), clk_i, rst_ni)
+  `DK_ASSERT(a_cond_mode_travels,
+             cond_valid_o |-> (cond_mode_o == $past(ctrl_i.mode, OutStage - 1)), clk_i, rst_ni)
+  `DK_ASSERT(a_cond_missing_flagged, cond_valid_o && $past(!adc_valid_i, OutStage)
              |-> cond_flags_o.impulse, clk_i, rst_ni)
-  `DK_ASSERT(CondDataKnown_A,
+  `DK_ASSERT(a_cond_data_known,
              cond_valid_o |-> !$isunknown({cond_mode_o, cond_flags_o, cond_data_o}), clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(CondValidKnown_A, cond_valid_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(CondEvtKnown_A, evt_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(CondRspKnown_A, cbus_rsp_o, clk_i, rst_ni)
-  `DK_ASSERT(CondRspTiming_A, cbus_rsp_o.hit |-> $past(cbus_req_i.valid && !cbus_req_i.write, 2),
+  `DK_ASSERT_KNOWN(a_cond_valid_known, cond_valid_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_cond_evt_known, evt_o, clk_i, rst_ni)
+
+  // the slicer error of c+19 belongs to the vector at that stage here
+  `DK_ASSERT(a_blw_aligned, blw_valid_i == tag_q[BlwStage].valid, clk_i, rst_ni)
+  `DK_ASSERT(a_blw_mode_aligned, blw_valid_i |-> (blw_mode_i == tag_q[BlwStage].mode),
              clk_i, rst_ni)
-  `DK_ASSERT(CondRspIdle_A, !cbus_rsp_o.hit |-> (cbus_rsp_o.rdata == '0), clk_i, rst_ni)
-  `DK_ASSERT(CondNoEvtInFlush_A, ctrl_i.flush |-> (evt_o == '0), clk_i, rst_ni)
 
   // a loop state moves only by a bus write or on an unflagged vector outside the flush cycle
-  `DK_ASSERT(AgcUpdateClean_A, (ga_q != $past(ga_q)) |-> $past(ga_wr
+  `DK_ASSERT(a_agc_update_clean, (ga_q != $past(ga_q)) |-> $past(ga_wr
              || tag_q[3].valid && (tag_q[3].flags == '0) && !ctrl_i.flush), clk_i, rst_ni)
-  `DK_ASSERT(DcUpdateClean_A, (da_q != $past(da_q)) |-> $past(da_wr
+  `DK_ASSERT(a_dc_update_clean, (da_q != $past(da_q)) |-> $past(da_wr
              || tag_q[4].valid && (tag_q[4].flags == '0) && !ctrl_i.flush), clk_i, rst_ni)
-  `DK_ASSERT(BlwUpdateClean_A, (ba_q != $past(ba_q)) |-> $past(ba_wr
-             || err_valid_i && (err_flags_i == '0) && !ctrl_i.flush), clk_i, rst_ni)
+  `DK_ASSERT(a_blw_update_clean, (ba_q != $past(ba_q)) |-> $past(ba_wr
+             || tag_q[EvtStage].valid && (tag_q[EvtStage].flags == '0) && !ctrl_i.flush),
+             clk_i, rst_ni)
+
+  // the event agrees with the update it predicts
+  `DK_ASSERT(a_blw_event_matches, !$past(tag_q[BlwStage].sat) && !ctrl_i.flush
+             |-> (tag_q[EvtStage].sat == (blw_update && sat_s_hit(ba_sum, LoopAccWidth))),
+             clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -71,58 +71,51 @@ module dk_thp_shadow
   // Coefficient bus
   // ==========================================================================
 
-  logic                    bus_hit;
-  logic                    bus_valid_q;
-  logic                    bus_write_q;
-  logic [1:0]              bus_pair_q;
-  logic [TapWidth-1:0]     bus_tap_q;
-  logic [ThpCoefWidth-1:0] bus_data_q;
-  logic                    bus_write;
-  cbus_rsp_t               rsp_q;
+  // words p * 0x400 + 0x200 + k, k = 1 .. 48, indexed by pair and tap
+  localparam int unsigned BusWords = NumPairs * (1 << TapWidth);
 
-  // words p * 0x400 + 0x200 + k, k = 1 .. 48
-  assign bus_hit = cbus_req_i.valid
-                && (cbus_req_i.addr[CbusAddrWidth-1] == 1'b0)
+  logic                        bus_hit;
+  logic [$clog2(BusWords)-1:0] bus_index;
+  logic                        bus_write;
+  logic [$clog2(BusWords)-1:0] bus_word;
+  logic [ThpCoefWidth-1:0]     bus_wdata;
+  logic [ThpCoefWidth-1:0]     bus_rword;
+  logic [1:0]                  bus_pair;
+  logic [TapWidth-1:0]         bus_tap;
+
+  assign bus_hit = (cbus_req_i.addr[CbusAddrWidth-1] == 1'b0)
                 && (cbus_req_i.addr[9:6] == CbusThpBase[9:6])
                 && (cbus_req_i.addr[5:0] >= TapWidth'(1))
                 && (cbus_req_i.addr[5:0] <= TapWidth'(ThpTaps));
+  assign bus_index = {cbus_req_i.addr[11:10], cbus_req_i.addr[5:0]};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_valid_q <= 1'b0;
-      bus_write_q <= 1'b0;
-      bus_pair_q  <= '0;
-      bus_tap_q   <= '0;
-      bus_data_q  <= '0;
-    end else begin
-      bus_valid_q <= bus_hit;
-      if (bus_hit) begin
-        bus_write_q <= cbus_req_i.write;
-        bus_pair_q  <= cbus_req_i.addr[11:10];
-        bus_tap_q   <= cbus_req_i.addr[5:0];
-        bus_data_q  <= cbus_req_i.wdata[ThpCoefWidth-1:0];
-      end
-    end
-  end
+  dk_cbus_port #(
+    .Words     (BusWords),
+    .DataWidth (ThpCoefWidth),
+    .Signed    (1'b1)
+  ) u_cbus_port (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (cbus_req_i),
+    .hit_i   (bus_hit),
+    .index_i (bus_index),
+    .write_o (bus_write),
+    .index_o (bus_word),
+    .wdata_o (bus_wdata),
+    .rword_i (bus_rword),
+    .rsp_o   (cbus_rsp_o)
+  );
 
-  assign bus_write = bus_valid_q && bus_write_q;
+  assign bus_pair = bus_word[TapWidth +: 2];
+  assign bus_tap  = bus_word[TapWidth-1:0];
 
   // reads see the word before a write that lands in the same cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q.hit   <= bus_valid_q;
-      rsp_q.rdata <= (bus_valid_q && !bus_write_q)
-                   ? CbusDataWidth'($signed(coef_q[bus_pair_q][bus_tap_q]))
-                   : '0;
+  always_comb begin
+    bus_rword = '0;
+    if ((bus_tap >= TapWidth'(1)) && (bus_tap <= TapWidth'(ThpTaps))) begin
+      bus_rword = coef_q[bus_pair][bus_tap];
     end
   end
-
-  assign cbus_rsp_o = rsp_q;
-
-  logic unused_wdata;
-  assign unused_wdata = ^{cbus_req_i.addr[12:10], cbus_req_i.wdata[CbusDataWidth-1:ThpCoefWidth]};
 
   // ==========================================================================
   // Shadow set
@@ -140,8 +133,8 @@ module dk_thp_shadow
         valid_q[ld_pair_i][ld_tap_i] <= 1'b1;
       end
       if (bus_write) begin
-        coef_q[bus_pair_q][bus_tap_q]  <= bus_data_q;
-        valid_q[bus_pair_q][bus_tap_q] <= 1'b1;
+        coef_q[bus_pair][bus_tap]  <= bus_wdata;
+        valid_q[bus_pair][bus_tap] <= 1'b1;
       end
     end
   end
@@ -155,7 +148,7 @@ module dk_thp_shadow
   logic [NumPairs-1:0][AgeWidth-1:0] age_q;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    assign change_o[p] = (ld_write && ld_pair_i == 2'(p)) || (bus_write && bus_pair_q == 2'(p));
+    assign change_o[p] = (ld_write && ld_pair_i == 2'(p)) || (bus_write && bus_pair == 2'(p));
 
     // clocks since the last change, saturating at the ready delay
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,12 +170,12 @@ module dk_thp_shadow
   // Assertions
   // ==========================================================================
 
-  `DK_ASSERT(ThpLoadWriteInRange,
+  `DK_ASSERT(a_load_write_in_range,
              ld_write |-> (ld_tap_i >= TapWidth'(1) && ld_tap_i <= TapWidth'(ThpTaps)),
              clk_i, rst_ni)
 
-  `DK_ASSERT(ThpBusTapInRange,
-             bus_valid_q |-> (bus_tap_q >= TapWidth'(1) && bus_tap_q <= TapWidth'(ThpTaps)),
+  `DK_ASSERT(a_bus_tap_in_range,
+             bus_write |-> (bus_tap >= TapWidth'(1) && bus_tap <= TapWidth'(ThpTaps)),
              clk_i, rst_ni)
 
 endmodule

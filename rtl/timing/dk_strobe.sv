@@ -23,6 +23,7 @@ module dk_strobe
   logic [1:0] count_q;
   logic [1:0] count_mask;
   logic       flush_q;
+  logic       strobe_q;
   rate_e      rate_q;
   rate_e      rate_seen_q;
   mode_e      mode_q;
@@ -39,7 +40,8 @@ module dk_strobe
 
   assign count_mask = 2'((3'd1 << strobe_shift(rate_q, ApBuild)) - 3'd1);
 
-  assign strobe    = rst_ni && (count_q == '0) && !flush_q;
+  // The strobe leaves from a register, gated only by the synchronized reset.
+  assign strobe    = rst_ni && strobe_q;
   assign supported = rate_supported(rate_i, ApBuild);
   assign change    = strobe && supported && (rate_i != rate_q);
   assign refuse    = strobe && !supported && (rate_i != rate_seen_q);
@@ -62,6 +64,7 @@ module dk_strobe
     if (!rst_ni) begin
       count_q     <= '0;
       flush_q     <= 1'b0;
+      strobe_q    <= 1'b1;
       rate_q      <= ResetRate;
       rate_seen_q <= ResetRate;
       mode_q      <= ModeOff;
@@ -69,6 +72,7 @@ module dk_strobe
     end else begin
       count_q   <= count_d;
       flush_q   <= change;
+      strobe_q  <= (count_d == '0) && !change;
       refused_q <= refuse;
       if (strobe) begin
         rate_seen_q <= rate_i;
@@ -94,5 +98,6 @@ module dk_strobe
   `DK_ASSERT(a_strobe_after_flush, flush_q |=> strobe, clk_i, rst_ni)
   `DK_ASSERT(a_rate_supported, rate_supported(rate_q, ApBuild), clk_i, rst_ni)
   `DK_ASSERT(a_count_in_period, (count_q & ~count_mask) == '0, clk_i, rst_ni)
+  `DK_ASSERT(a_strobe_on_zero, strobe == ((count_q == '0) && !flush_q), clk_i, rst_ni)
 
 endmodule

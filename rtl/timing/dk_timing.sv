@@ -16,7 +16,7 @@ module dk_timing
   input  mode_e                                              mode_i,
   input  logic                                               master_i,
   input  cfg_t                                               cfg_i,
-  input  logic                                               hold_i,
+  input  adapt_t                                             adapt_i,
   output ctrl_t                                              ctrl_o,
   output logic                                               rate_refused_o,
   input  logic [NumPairs-1:0]                                slc_valid_i,
@@ -37,10 +37,13 @@ module dk_timing
   localparam int unsigned AccWidth      = TimAccWidth;
   localparam int unsigned ExtWidth      = SumWidth + 2;
   localparam int unsigned ExtIndexWidth = $clog2(ExtWidth);
-  localparam int unsigned CodeWidth     = AccWidth + 1 - 12;
   localparam int unsigned PhaseLsb      = 12;
   localparam int unsigned MaxLimit      = 4;
   localparam int unsigned LowWidth      = PhaseLsb + PhaseWidth;
+  localparam int unsigned SpanWidth     = ExtWidth + 2;
+  localparam int unsigned LimitLsb      = PhaseLsb + PhaseWidth;
+  localparam int unsigned BusWords      = 2 + NumPairs;
+  localparam int unsigned BusIndexWidth = $clog2(BusWords);
 
   localparam logic signed [AccWidth-1:0] AccMax = {1'b0, {(AccWidth-1){1'b1}}};
   localparam logic signed [AccWidth-1:0] AccMin = {1'b1, {(AccWidth-1){1'b0}}};
@@ -202,52 +205,58 @@ module dk_timing
   // Coefficient bus holder
   // ==========================================================================
 
-  cbus_req_t                req_q;
-  cbus_rsp_t                rsp_q;
+  // words PH, IN and OF[0] to OF[3], in that order
+  logic                     bus_hit;
+  logic [BusIndexWidth-1:0] bus_index;
+  logic                     bus_write;
+  logic [BusIndexWidth-1:0] bus_word;
+  logic [AccWidth-1:0]      bus_wdata;
+  logic [AccWidth-1:0]      bus_rword;
+  logic                     req_offset_word;
   logic                     req_phase;
   logic                     req_integ;
-  logic                     req_offset_word;
   logic [NumPairs-1:0]      req_offset;
-  logic                     req_hit;
-  logic [CbusDataWidth-1:0] req_rdata;
 
   logic signed [AccWidth-1:0]               phase_q;
   logic signed [AccWidth-1:0]               integ_q;
   logic signed [NumPairs-1:0][AccWidth-1:0] offset_q;
 
+  assign req_offset_word = !cbus_req_i.addr[CbusAddrWidth-1]
+                        && (cbus_req_i.addr[9:0] == CbusTimOffset);
+  assign bus_hit         = (cbus_req_i.addr == CbusTimPhase) || (cbus_req_i.addr == CbusTimInteg)
+                        || req_offset_word;
+  assign bus_index       = cbus_req_i.addr[CbusAddrWidth-1]
+                         ? BusIndexWidth'(cbus_req_i.addr[0])
+                         : BusIndexWidth'(3'd2 + 3'(cbus_req_i.addr[11:10]));
+
+  dk_cbus_port #(
+    .Words     (BusWords),
+    .DataWidth (AccWidth),
+    .Signed    (1'b1)
+  ) u_cbus_port (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (cbus_req_i),
+    .hit_i   (bus_hit),
+    .index_i (bus_index),
+    .write_o (bus_write),
+    .index_o (bus_word),
+    .wdata_o (bus_wdata),
+    .rword_i (bus_rword),
+    .rsp_o   (cbus_rsp_o)
+  );
+
   always_comb begin
-    req_phase = req_q.valid && (req_q.addr == CbusTimPhase);
-    req_integ = req_q.valid && (req_q.addr == CbusTimInteg);
-    req_rdata = '0;
-    req_offset_word = req_q.valid && !req_q.addr[CbusAddrWidth-1]
-                   && (req_q.addr[9:0] == CbusTimOffset);
+    req_phase = bus_write && (bus_word == BusIndexWidth'(0));
+    req_integ = bus_write && (bus_word == BusIndexWidth'(1));
+    bus_rword = (bus_word == BusIndexWidth'(0)) ? phase_q : integ_q;
     for (int p = 0; p < NumPairs; p++) begin
-      req_offset[p] = req_offset_word && (req_q.addr[11:10] == 2'(p));
-      if (req_offset[p]) begin
-        req_rdata = CbusDataWidth'(offset_q[p]);
+      req_offset[p] = bus_write && (bus_word == BusIndexWidth'(2 + p));
+      if (bus_word == BusIndexWidth'(2 + p)) begin
+        bus_rword = offset_q[p];
       end
     end
-    if (req_phase) begin
-      req_rdata = CbusDataWidth'(phase_q);
-    end
-    if (req_integ) begin
-      req_rdata = CbusDataWidth'(integ_q);
-    end
-    req_hit = req_phase || req_integ || |req_offset;
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-      rsp_q <= '0;
-    end else begin
-      req_q       <= cbus_req_i;
-      rsp_q.hit   <= req_hit;
-      rsp_q.rdata <= (req_hit && !req_q.write) ? req_rdata : '0;
-    end
-  end
-
-  assign cbus_rsp_o = rsp_q;
 
   // ==========================================================================
   // Loop update, cycle c_adc + 23
@@ -300,7 +309,8 @@ module dk_timing
     return value[AccWidth-1:0];
   endfunction
 
-  assign loop_update   = avg_valid_q && avg_active_q && cfg_i.tim_en && !hold_i && !flush;
+  assign loop_update   = avg_valid_q && avg_active_q && cfg_i.tim_en && !adapt_i.tim_hold
+                         && !flush;
   assign integ_update  = loop_update && !master_i;
   assign offset_update = {NumPairs{loop_update}} & ~avg_frozen_q;
 
@@ -364,15 +374,15 @@ module dk_timing
         end
       end
 
-      if (req_phase && req_q.write) begin
-        phase_q <= req_q.wdata;
+      if (req_phase) begin
+        phase_q <= bus_wdata;
       end
-      if (req_integ && req_q.write) begin
-        integ_q <= req_q.wdata;
+      if (req_integ) begin
+        integ_q <= bus_wdata;
       end
       for (int p = 0; p < NumPairs; p++) begin
-        if (req_offset[p] && req_q.write) begin
-          offset_q[p] <= req_q.wdata;
+        if (req_offset[p]) begin
+          offset_q[p] <= bus_wdata;
         end
       end
     end
@@ -404,9 +414,9 @@ module dk_timing
   low_t phase_cap_low;
 
   always_comb begin
-    phase_base_bus = req_phase && req_q.write;
+    phase_base_bus = req_phase;
     phase_grow     = loop_update && !phase_base_bus;
-    phase_base     = phase_base_bus ? low_t'(req_q.wdata) : low_t'(phase_q);
+    phase_base     = phase_base_bus ? low_t'(bus_wdata) : low_t'(phase_q);
     phase_inc      = phase_grow ? low_t'(phase_step) : '0;
     phase_carry    = low_t'(phase_grow && phase_round);
     integ_base     = phase_grow ? low_t'(integ_q) : '0;
@@ -438,9 +448,9 @@ module dk_timing
       low_t phase_side;
       low_t word;
 
-      offset_base_bus = req_offset[p] && req_q.write;
+      offset_base_bus = req_offset[p];
       offset_grow     = offset_update[p] && !offset_base_bus;
-      offset_base     = offset_base_bus ? low_t'(req_q.wdata) : low_t'(offset_q[p]);
+      offset_base     = offset_base_bus ? low_t'(bus_wdata) : low_t'(offset_q[p]);
       offset_inc      = offset_grow ? low_t'(offset_step[p]) : '0;
       offset_carry    = low_t'(offset_grow && offset_round[p]);
       offset_cap_low  = offset_step[p][ExtWidth-1] ? '0 : '1;
@@ -478,75 +488,104 @@ module dk_timing
   end
 
   // ==========================================================================
-  // Timing loss and events
+  // Timing loss and events, formed in c_adc + 23
   // ==========================================================================
 
-  // The condition before the update is taken from the loop registers in the
-  // update cycle. The condition after it is taken one cycle later from a copy
-  // of the update's own result, because a bus write of the same cycle may
-  // have replaced the loop registers. The event is formed from registers in
-  // cycle c_adc + 24.
-  logic signed [CodeWidth-1:0]              limit_code;
-  logic signed [CodeWidth-1:0]              limit_q;
-  logic [NumPairs-1:0]                      lost;
-  logic [NumPairs-1:0]                      lost_before_q;
-  logic                                     check_q;
-  logic                                     sat_q;
-  logic signed [AccWidth-1:0]               after_phase_q;
-  logic signed [NumPairs-1:0][AccWidth-1:0] after_offset_q;
+  // Both conditions are judged in the update cycle so that the event leaves
+  // from a register in c_adc + 24. The state after the update ignores a bus
+  // write of the same cycle. Its unwrapped phase is summed for every choice of
+  // open or clamped phase, in parallel with the clamps, and one result is
+  // picked once they are known. With the limit L in symbols, the code lies in
+  // [-1024 L, 1024 L] exactly when the unwrapped value plus L * 2^22 lies in
+  // [0, L * 2^23 + 2^12).
+  typedef logic signed [SpanWidth-1:0] span_t;
 
-  assign limit_code = (cfg_i.tim_limit > 3'(MaxLimit)) ? CodeWidth'(MaxLimit * 1024)
-                                                       : CodeWidth'(cfg_i.tim_limit) <<< 10;
+  logic [2:0]          limit;
+  span_t               limit_bias;
+  logic                phase_top;
+  logic [NumPairs-1:0] lost_before;
+  logic [NumPairs-1:0] lost_after;
+  logic [NumPairs-1:0] tloss_q;
+  logic                tim_sat_q;
 
-  function automatic logic out_of_range(input logic signed [AccWidth-1:0] phase,
-                                        input logic signed [AccWidth-1:0] offset,
-                                        input logic signed [CodeWidth-1:0] limit);
-    logic signed [AccWidth:0]    unwrapped;
-    logic signed [CodeWidth-1:0] code;
-    unwrapped = (AccWidth + 1)'(phase) + (AccWidth + 1)'(offset);
-    code      = CodeWidth'(unwrapped >>> PhaseLsb);
-    return (code > limit) || (code < -limit);
+  assign limit      = (cfg_i.tim_limit > 3'(MaxLimit)) ? 3'(MaxLimit) : cfg_i.tim_limit;
+  assign limit_bias = span_t'(limit) <<< LimitLsb;
+  assign phase_top  = !phase_sum[ExtWidth-1];
+
+  function automatic logic outside(input span_t biased, input logic [2:0] limit_symbols);
+    logic [SpanWidth-PhaseLsb-2:0] high;
+    high = biased[SpanWidth-2:PhaseLsb];
+    if (biased[SpanWidth-1]) begin
+      return 1'b1;
+    end
+    if (high[SpanWidth-PhaseLsb-2:PhaseWidth+4] != '0) begin
+      return 1'b1;
+    end
+    if (high[PhaseWidth+3:PhaseWidth+1] != limit_symbols) begin
+      return high[PhaseWidth+3:PhaseWidth+1] > limit_symbols;
+    end
+    return high[PhaseWidth:0] != '0;
   endfunction
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
-      lost[p] = out_of_range(after_phase_q, $signed(after_offset_q[p]), limit_q);
+      span_t phase_open_side;
+      span_t phase_capped_side;
+      span_t offset_open_side;
+      span_t offset_cap_side;
+      span_t offset_side;
+      logic  lost_open;
+      logic  lost_capped;
+      logic  lost_top;
+      logic  lost_bottom;
+
+      phase_open_side   = span_t'(phase_q) + span_t'(phase_step) + span_t'(phase_round)
+                        + span_t'(integ_q) + span_t'(integ_step) + span_t'(integ_round);
+      phase_capped_side = span_t'(phase_q) + span_t'(phase_step) + span_t'(phase_round)
+                        + span_t'(integ_cap);
+      offset_open_side  = span_t'($signed(offset_q[p])) + limit_bias;
+      if (offset_update[p]) begin
+        offset_open_side = offset_open_side + span_t'(offset_step[p])
+                         + span_t'(offset_round[p]);
+      end
+      offset_cap_side   = (offset_step[p][ExtWidth-1] ? span_t'(AccMin) : span_t'(AccMax))
+                        + limit_bias;
+      offset_side       = (offset_update[p] && offset_hit[p]) ? offset_cap_side
+                                                              : offset_open_side;
+
+      lost_open   = outside(phase_open_side + offset_side, limit);
+      lost_capped = outside(phase_capped_side + offset_side, limit);
+      lost_top    = outside(span_t'(AccMax) + offset_side, limit);
+      lost_bottom = outside(span_t'(AccMin) + offset_side, limit);
+
+      if (phase_hit) begin
+        lost_after[p] = phase_top ? lost_top : lost_bottom;
+      end else begin
+        lost_after[p] = integ_hit ? lost_capped : lost_open;
+      end
+
+      lost_before[p] = outside(span_t'(phase_q) + span_t'($signed(offset_q[p])) + limit_bias,
+                               limit);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_q        <= 1'b0;
-      sat_q          <= 1'b0;
-      limit_q        <= '0;
-      lost_before_q  <= '0;
-      after_phase_q  <= '0;
-      after_offset_q <= '0;
+      tloss_q   <= '0;
+      tim_sat_q <= 1'b0;
     end else begin
-      check_q <= loop_update;
-      sat_q   <= sat_evt;
-      if (loop_update) begin
-        limit_q        <= limit_code;
-        after_phase_q  <= phase_d;
-        after_offset_q <= offset_q;
-        for (int p = 0; p < NumPairs; p++) begin
-          if (offset_update[p]) begin
-            after_offset_q[p] <= offset_d[p];
-          end
-        end
-        for (int p = 0; p < NumPairs; p++) begin
-          lost_before_q[p] <= out_of_range(phase_q, $signed(offset_q[p]), limit_code);
-        end
-      end
+      tloss_q   <= loop_update ? (lost_after & ~lost_before) : '0;
+      tim_sat_q <= sat_evt;
     end
   end
 
+  // the register file drops events of the flush cycle
   assign phase_o       = phase_word_q;
-  assign tloss_evt_o   = (check_q && !flush) ? (lost & ~lost_before_q) : '0;
-  assign tim_sat_evt_o = sat_q && !flush;
+  assign tloss_evt_o   = tloss_q;
+  assign tim_sat_evt_o = tim_sat_q;
 
   logic unused_bits;
-  assign unused_bits = ^{cfg_i, det_active[NumPairs-1:1], fraction};
+  assign unused_bits = ^{cfg_i, adapt_i, det_active[NumPairs-1:1], fraction};
 
   // ==========================================================================
   // Assertions
@@ -555,8 +594,8 @@ module dk_timing
   // The assertion macros sample the reset as data in disable iff.
   /* verilator lint_off SYNCASYNCNET */
   `DK_ASSERT(a_pairs_aligned, det_valid == {NumPairs{det_valid[0]}}, clk_i, rst_ni)
-  `DK_ASSERT(a_rsp_zero_without_hit, !rsp_q.hit |-> (rsp_q.rdata == '0), clk_i, rst_ni)
-  `DK_ASSERT(a_one_word_hit, $onehot0({req_phase, req_integ, req_offset}), clk_i, rst_ni)
+  `DK_ASSERT(a_one_word_write, $onehot0({req_phase, req_integ, req_offset}), clk_i, rst_ni)
+  `DK_ASSERT(a_tloss_after_update, |tloss_evt_o |-> $past(loop_update), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_phase_known, phase_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
