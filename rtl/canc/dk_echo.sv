@@ -10,7 +10,8 @@ module dk_echo
   parameter bit ApBuild = 1'b0,
   localparam int unsigned Lanes    = lanes_of(ApBuild),
   localparam int unsigned HistLen  = hist_len_of(ApBuild),
-  localparam int unsigned EchoTaps = echo_taps_of(ApBuild)
+  localparam int unsigned EchoTaps = echo_taps_of(ApBuild),
+  localparam int unsigned BlockTaps = EchoTaps / CancBlocks
 ) (
   input  logic                                             clk_i,
   // assertions disable on the reset, which Verilator counts as a synchronous use
@@ -40,6 +41,10 @@ module dk_echo
   output logic [Lanes-1:0][CancWidth-1:0]                  canc_data_o,
   output logic                                             sat_evt_o,
 
+  // adaptation
+  input  adapt_t                                           adapt_i,
+  input  adj_err_t                                         adj_i,
+
   // coefficient bus
   input  cbus_req_t                                        cbus_req_i,
   output cbus_rsp_t                                        cbus_rsp_o
@@ -54,6 +59,8 @@ module dk_echo
   localparam int unsigned NextSumWidth  = ReplicaWidth + 2;
   localparam int unsigned DiffWidth     = ReplicaWidth + 3;
   localparam int unsigned EvtDepth      = RxLatency - CancLatency + 1;
+  localparam int unsigned OffsetCount   = canc_offset_count(ApBuild);
+  localparam int unsigned OffsetBits    = (OffsetCount > 1) ? $clog2(OffsetCount) : 1;
 
   localparam logic [CancWidth-1:0] CancMax = {1'b0, {(CancWidth-1){1'b1}}};
   localparam logic [CancWidth-1:0] CancMin = {1'b1, {(CancWidth-1){1'b0}}};
@@ -87,6 +94,10 @@ module dk_echo
   // ==========================================================================
 
   logic [0:0][EchoTaps-1:0][CancFiltWidth-1:0] filt;
+  logic                                        upd_apply;
+  logic [$clog2(CancBlocks)-1:0]               upd_block;
+  logic [0:0][BlockTaps-1:0][CancGradWidth-1:0] upd_grad;
+  logic                                        upd_sat;
   logic                                        rep_valid;
   logic [Lanes-1:0][ReplicaWidth-1:0]          rep;
   logic                                        rep_sat;
@@ -97,12 +108,17 @@ module dk_echo
     .SetStride (int'(CbusNextBase) - int'(CbusEchoBase)),
     .Base      (CbusEchoBase)
   ) u_coef (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .pair_i     (pair_i),
-    .cbus_req_i (cbus_req_i),
-    .cbus_rsp_o (cbus_rsp_o),
-    .filt_o     (filt)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pair_i      (pair_i),
+    .cbus_req_i  (cbus_req_i),
+    .cbus_rsp_o  (cbus_rsp_o),
+    .filt_o      (filt),
+    .upd_valid_i (upd_apply),
+    .upd_block_i (upd_block),
+    .upd_shift_i (adapt_i.canc_shift),
+    .upd_grad_i  (upd_grad),
+    .upd_sat_o   (upd_sat)
   );
 
   dk_canc_fir #(
@@ -221,6 +237,57 @@ module dk_echo
   assign canc_data_o  = canc_data_q;
 
   // ==========================================================================
+  // Adaptation
+  // ==========================================================================
+
+  logic [$clog2(CancBlocks)-1:0]         block;
+  logic [$clog2(CancBlocks)-1:0]         rd_block;
+  logic [OffsetBits-1:0]                 rd_offset;
+  logic [Lanes-1:0][CancWidth-1:0]       mul_err;
+  logic                                  upd_flagged;
+
+  dk_canc_rr u_rr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .block_o (block)
+  );
+
+  dk_canc_err #(
+    .ApBuild (ApBuild)
+  ) u_err (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctrl_i        (ctrl_i),
+    .adapt_i       (adapt_i),
+    .enable_i      (adapt_i.echo_en),
+    .block_i       (block),
+    .quiet_valid_i (canc_valid_q),
+    .quiet_mode_i  (canc_mode_q),
+    .quiet_flags_i (canc_flags_q),
+    .quiet_data_i  (canc_data_q),
+    .adj_i         (adj_i),
+    .rd_block_o    (rd_block),
+    .rd_offset_o   (rd_offset),
+    .mul_err_o     (mul_err),
+    .wr_block_o    (upd_block),
+    .wr_apply_o    (upd_apply),
+    .wr_flagged_o  (upd_flagged)
+  );
+
+  dk_canc_lms #(
+    .ApBuild (ApBuild),
+    .Taps    (EchoTaps)
+  ) u_lms (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .hist_i      (hist_q),
+    .rd_block_i  (rd_block),
+    .rd_offset_i (rd_offset),
+    .mul_err_i   (mul_err),
+    .grad_o      (upd_grad[0])
+  );
+
+  // ==========================================================================
   // Saturation event
   // ==========================================================================
 
@@ -237,7 +304,8 @@ module dk_echo
     end
   end
 
-  assign sat_evt_o = evt_q[EvtDepth-1] && !ctrl_i.flush;
+  // update saturations join in the cycle after their write
+  assign sat_evt_o = (evt_q[EvtDepth-1] || upd_sat) && !ctrl_i.flush;
 
   // ==========================================================================
   // Assertions
@@ -279,6 +347,68 @@ module dk_echo
   `DK_ASSERT(a_hist_after_strobe, hist_valid_i |-> $past(ctrl_i.strobe, ThpLatency),
              clk_i, rst_ni)
   `DK_ASSERT(a_hist_spacing, hist_valid_i && hist_seen_q |-> hist_gap_q == strobe_period,
+             clk_i, rst_ni)
+
+  // Round robin: while the canceller is enabled and the selected source
+  // keeps delivering unflagged error vectors, seen at the ports, every block
+  // is written within eight clocks.
+  localparam int unsigned LineDepth = 6;
+  localparam int unsigned AgeWidth  = 4;
+
+  logic                                  quiet_seen_q;
+  logic [LineDepth-1:0]                  quiet_line_q;
+  logic [LineDepth-1:0]                  adj_line_q;
+  logic [LineDepth-1:0]                  source_line;
+  logic [LineDepth-1:0]                  window_mask;
+  logic                                  fed;
+  logic [AgeWidth-1:0]                   run_q;
+  logic [AgeWidth-1:0]                   run_now;
+  logic [CancBlocks-1:0][AgeWidth-1:0]   age_q;
+  logic [CancBlocks-1:0][AgeWidth-1:0]   age_now;
+  logic [CancBlocks-1:0]                 age_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_seen_q <= 1'b0;
+      quiet_line_q <= '0;
+      adj_line_q   <= '0;
+    end else if (ctrl_i.flush) begin
+      quiet_seen_q <= 1'b0;
+      quiet_line_q <= '0;
+      adj_line_q   <= '0;
+    end else begin
+      quiet_seen_q <= canc_valid_o && (canc_mode_o == ModeQuiet)
+                   && !(canc_flags_o.clip || canc_flags_o.impulse);
+      quiet_line_q <= {quiet_line_q[LineDepth-2:0], quiet_seen_q};
+      adj_line_q   <= {adj_line_q[LineDepth-2:0], adj_i.valid && !adj_i.flag};
+    end
+  end
+
+  // bit d - 1 of a line is an arrival d clocks ago, written d = 2 .. S + 1
+  assign window_mask = LineDepth'(((1 << strobe_period) - 1) << 1);
+  assign source_line = adapt_i.canc_quiet ? quiet_line_q : adj_line_q;
+  assign fed         = adapt_i.echo_en && !ctrl_i.flush && (|(source_line & window_mask));
+  assign run_now     = !fed ? '0 : (run_q == '1) ? run_q : run_q + 1'b1;
+
+  for (genvar b = 0; b < CancBlocks; b++) begin : g_age
+    assign age_now[b] = (upd_apply && (upd_block == b)) ? '0
+                      : (age_q[b] == '1)               ? age_q[b]
+                      :                                  age_q[b] + 1'b1;
+    assign age_ok[b]  = (age_now[b] < AgeWidth'(CancBlocks));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      age_q <= '1;
+    end else begin
+      run_q <= run_now;
+      age_q <= age_now;
+    end
+  end
+
+  `DK_ASSERT(a_blocks_within_eight, run_now >= AgeWidth'(CancBlocks) |-> &age_ok, clk_i, rst_ni)
+  `DK_ASSERT(a_flagged_no_update, upd_flagged |=> u_coef.coef_q == $past(u_coef.bus_only),
              clk_i, rst_ni)
 `endif
 

@@ -10,7 +10,8 @@ module dk_next
   parameter bit ApBuild = 1'b0,
   localparam int unsigned Lanes    = lanes_of(ApBuild),
   localparam int unsigned HistLen  = hist_len_of(ApBuild),
-  localparam int unsigned NextTaps = next_taps_of(ApBuild)
+  localparam int unsigned NextTaps  = next_taps_of(ApBuild),
+  localparam int unsigned BlockTaps = NextTaps / CancBlocks
 ) (
   input  logic                                                 clk_i,
   // assertions disable on the reset, which Verilator counts as a synchronous use
@@ -29,18 +30,33 @@ module dk_next
   output logic [NumAggressor-1:0][Lanes-1:0][ReplicaWidth-1:0] rep_o,
   output logic                                                 sat_evt_o,
 
+  // adaptation: the pair's canceller output and adjoint error
+  input  adapt_t                                               adapt_i,
+  input  adj_err_t                                             adj_i,
+  input  logic                                                 canc_valid_i,
+  input  mode_e                                                canc_mode_i,
+  input  flags_t                                               canc_flags_i,
+  input  logic [Lanes-1:0][CancWidth-1:0]                      canc_data_i,
+
   // coefficient bus
   input  cbus_req_t                                            cbus_req_i,
   output cbus_rsp_t                                            cbus_rsp_o
 );
 
-  localparam int unsigned EvtDepth = RxLatency - ReplicaLatency;
+  localparam int unsigned EvtDepth    = RxLatency - ReplicaLatency;
+  localparam int unsigned BlockWidth  = $clog2(CancBlocks);
+  localparam int unsigned OffsetCount = canc_offset_count(ApBuild);
+  localparam int unsigned OffsetBits  = (OffsetCount > 1) ? $clog2(OffsetCount) : 1;
 
   // ==========================================================================
   // Coefficients
   // ==========================================================================
 
-  logic [NumAggressor-1:0][NextTaps-1:0][CancFiltWidth-1:0] filt;
+  logic [NumAggressor-1:0][NextTaps-1:0][CancFiltWidth-1:0]       filt;
+  logic                                                           upd_apply;
+  logic [BlockWidth-1:0]                                          upd_block;
+  logic [NumAggressor-1:0][BlockTaps-1:0][CancGradWidth-1:0]      upd_grad;
+  logic                                                           upd_sat;
 
   dk_canc_coef #(
     .Sets      (NumAggressor),
@@ -48,12 +64,17 @@ module dk_next
     .SetStride (int'(CbusNextStride)),
     .Base      (CbusNextBase)
   ) u_coef (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .pair_i     (pair_i),
-    .cbus_req_i (cbus_req_i),
-    .cbus_rsp_o (cbus_rsp_o),
-    .filt_o     (filt)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pair_i      (pair_i),
+    .cbus_req_i  (cbus_req_i),
+    .cbus_rsp_o  (cbus_rsp_o),
+    .filt_o      (filt),
+    .upd_valid_i (upd_apply),
+    .upd_block_i (upd_block),
+    .upd_shift_i (adapt_i.canc_shift),
+    .upd_grad_i  (upd_grad),
+    .upd_sat_o   (upd_sat)
   );
 
   // ==========================================================================
@@ -83,6 +104,59 @@ module dk_next
   assign rep_valid_o = &rep_valid;
 
   // ==========================================================================
+  // Adaptation
+  // ==========================================================================
+
+  logic [BlockWidth-1:0]           block;
+  logic [BlockWidth-1:0]           rd_block;
+  logic [OffsetBits-1:0]           rd_offset;
+  logic [Lanes-1:0][CancWidth-1:0] mul_err;
+  logic                            upd_flagged;
+
+  dk_canc_rr u_rr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .block_o (block)
+  );
+
+  dk_canc_err #(
+    .ApBuild (ApBuild)
+  ) u_err (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctrl_i        (ctrl_i),
+    .adapt_i       (adapt_i),
+    .enable_i      (adapt_i.next_en),
+    .block_i       (block),
+    .quiet_valid_i (canc_valid_i),
+    .quiet_mode_i  (canc_mode_i),
+    .quiet_flags_i (canc_flags_i),
+    .quiet_data_i  (canc_data_i),
+    .adj_i         (adj_i),
+    .rd_block_o    (rd_block),
+    .rd_offset_o   (rd_offset),
+    .mul_err_o     (mul_err),
+    .wr_block_o    (upd_block),
+    .wr_apply_o    (upd_apply),
+    .wr_flagged_o  (upd_flagged)
+  );
+
+  for (genvar j = 0; j < NumAggressor; j++) begin : g_lms
+    dk_canc_lms #(
+      .ApBuild (ApBuild),
+      .Taps    (NextTaps)
+    ) u_lms (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hist_i      (hist_i[j]),
+      .rd_block_i  (rd_block),
+      .rd_offset_i (rd_offset),
+      .mul_err_i   (mul_err),
+      .grad_o      (upd_grad[j])
+    );
+  end : g_lms
+
+  // ==========================================================================
   // Saturation event
   // ==========================================================================
 
@@ -100,11 +174,76 @@ module dk_next
     end
   end
 
-  assign sat_evt_o = evt_q[EvtDepth-1] && !ctrl_i.flush;
+  // update saturations join in the cycle after their write
+  assign sat_evt_o = (evt_q[EvtDepth-1] || upd_sat) && !ctrl_i.flush;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Round robin: while the cancellers are enabled and the selected source
+  // keeps delivering unflagged error vectors, seen at the ports, every block
+  // is written within eight clocks.
+  localparam int unsigned LineDepth = 6;
+  localparam int unsigned AgeWidth  = 4;
+
+  logic                                  quiet_seen_q;
+  logic [LineDepth-1:0]                  quiet_line_q;
+  logic [LineDepth-1:0]                  adj_line_q;
+  logic [LineDepth-1:0]                  source_line;
+  logic [LineDepth-1:0]                  window_mask;
+  logic                                  fed;
+  logic [AgeWidth-1:0]                   run_q;
+  logic [AgeWidth-1:0]                   run_now;
+  logic [CancBlocks-1:0][AgeWidth-1:0]   age_q;
+  logic [CancBlocks-1:0][AgeWidth-1:0]   age_now;
+  logic [CancBlocks-1:0]                 age_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_seen_q <= 1'b0;
+      quiet_line_q <= '0;
+      adj_line_q   <= '0;
+    end else if (ctrl_i.flush) begin
+      quiet_seen_q <= 1'b0;
+      quiet_line_q <= '0;
+      adj_line_q   <= '0;
+    end else begin
+      quiet_seen_q <= canc_valid_i && (canc_mode_i == ModeQuiet)
+                   && !(canc_flags_i.clip || canc_flags_i.impulse);
+      quiet_line_q <= {quiet_line_q[LineDepth-2:0], quiet_seen_q};
+      adj_line_q   <= {adj_line_q[LineDepth-2:0], adj_i.valid && !adj_i.flag};
+    end
+  end
+
+  // bit d - 1 of a line is an arrival d clocks ago, written d = 2 .. S + 1
+  assign window_mask = LineDepth'(((1 << (1 << strobe_shift(ctrl_i.rate, ApBuild))) - 1) << 1);
+  assign source_line = adapt_i.canc_quiet ? quiet_line_q : adj_line_q;
+  assign fed         = adapt_i.next_en && !ctrl_i.flush && (|(source_line & window_mask));
+  assign run_now     = !fed ? '0 : (run_q == '1) ? run_q : run_q + 1'b1;
+
+  for (genvar b = 0; b < CancBlocks; b++) begin : g_age
+    assign age_now[b] = (upd_apply && (upd_block == b)) ? '0
+                      : (age_q[b] == '1)               ? age_q[b]
+                      :                                  age_q[b] + 1'b1;
+    assign age_ok[b]  = (age_now[b] < AgeWidth'(CancBlocks));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      age_q <= '1;
+    end else begin
+      run_q <= run_now;
+      age_q <= age_now;
+    end
+  end
+
+  `DK_ASSERT(a_blocks_within_eight, run_now >= AgeWidth'(CancBlocks) |-> &age_ok, clk_i, rst_ni)
+  `DK_ASSERT(a_flagged_no_update, upd_flagged |=> u_coef.coef_q == $past(u_coef.bus_only),
+             clk_i, rst_ni)
+`endif
 
   `DK_ASSERT(a_cancellers_aligned, rep_valid == {NumAggressor{rep_valid[0]}}, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_rep_valid_known, rep_valid_o, clk_i, rst_ni)
