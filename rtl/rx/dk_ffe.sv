@@ -13,6 +13,8 @@ module dk_ffe
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  ctrl_t                             ctrl_i,
+  input  cfg_t                              cfg_i,
+  input  adapt_t                            adapt_i,
   input  logic [1:0]                        pair_i,
 
   // canceller output
@@ -27,6 +29,15 @@ module dk_ffe
   output flags_t                            ffe_flags_o,
   output logic [Lanes-1:0][SoftWidth-1:0]   ffe_soft_o,
   output logic [Lanes-1:0][UnfoldWidth-1:0] ffe_unfold_o,
+
+  // slicer error
+  input  logic                              err_valid_i,
+  input  mode_e                             err_mode_i,
+  input  flags_t                            err_flags_i,
+  input  logic [Lanes-1:0][ErrWidth-1:0]    err_i,
+
+  // adjoint error to the cancellers of the pair
+  output adj_err_t                          adj_o,
   output logic                              sat_evt_o,
 
   // coefficient bus
@@ -49,6 +60,9 @@ module dk_ffe
   localparam int unsigned SumWidth    = HalfWidth + 1;
   localparam int unsigned RoundShift  = 13;
   localparam int unsigned YrWidth     = SumWidth - RoundShift;
+  localparam int unsigned Window      = ffe_window_of(Lanes);
+  localparam int unsigned CountWidth  = $clog2(Window + 1);
+  localparam int unsigned InitShift   = FfeGuardWidth;
 
   // stage numbers are clocks after the ADC strobe
   localparam int unsigned InStage    = CancLatency + 1;
@@ -74,51 +88,146 @@ module dk_ffe
   } result_t;
 
   // ==========================================================================
-  // Coefficients and bus port
+  // Bus port
   // ==========================================================================
 
-  logic [FfeCoefWidth-1:0]  coef_q [FfeTaps];
-  cbus_req_t                req_q;
-  logic [9:0]               req_word;
-  logic [TapIdxWidth-1:0]   req_tap;
-  logic                     req_sel;
-  cbus_rsp_t                rsp_q;
+  logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_q;
+  logic [9:0]                           req_word;
+  logic                                 req_hit;
+  logic                                 bus_write;
+  logic [TapIdxWidth-1:0]               bus_index;
+  logic [FfeCoefWidth-1:0]              bus_wdata;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-    end else begin
-      req_q <= cbus_req_i;
-    end
-  end
-
-  assign req_word = req_q.addr[9:0] - CbusFfeBase;
-  assign req_tap  = req_word[TapIdxWidth-1:0];
-  assign req_sel  = req_q.valid && (req_q.addr[CbusAddrWidth-1:10] == 3'(pair_i))
+  assign req_word = cbus_req_i.addr[9:0] - CbusFfeBase;
+  assign req_hit  = (cbus_req_i.addr[CbusAddrWidth-1:10] == 3'(pair_i))
                     && (req_word < 10'(FfeTaps));
 
+  dk_cbus_port #(
+    .Words     (FfeTaps),
+    .DataWidth (FfeCoefWidth),
+    .Signed    (1'b1)
+  ) u_cbus_port (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (cbus_req_i),
+    .hit_i   (req_hit),
+    .index_i (req_word[TapIdxWidth-1:0]),
+    .write_o (bus_write),
+    .index_o (bus_index),
+    .wdata_o (bus_wdata),
+    .rword_i (coef_q[bus_index]),
+    .rsp_o   (cbus_rsp_o)
+  );
+
+  // ==========================================================================
+  // Error window flag (c+20)
+  // ==========================================================================
+
+  // The count holds the number of vectors still inside the window of the
+  // last flagged vector, so the error and adjoint windows need no flag line.
+  logic                  err_flagged;
+  logic                  window_flag;
+  logic [CountWidth-1:0] flag_count_q;
+
+  assign err_flagged = err_flags_i != '0;
+  assign window_flag = err_flagged || (flag_count_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 0; k < FfeTaps; k++) begin
-        coef_q[k] <= '0;
+      flag_count_q <= '0;
+    end else if (ctrl_i.flush) begin
+      flag_count_q <= '0;
+    end else if (err_valid_i) begin
+      if (err_flagged) begin
+        flag_count_q <= CountWidth'(Window);
+      end else if (flag_count_q != '0) begin
+        flag_count_q <= flag_count_q - 1'b1;
       end
-    end else if (req_sel && req_q.write) begin
-      coef_q[req_tap] <= req_q.wdata[FfeCoefWidth-1:0];
     end
   end
+
+  // ==========================================================================
+  // Tap update (c+21 to c+23)
+  // ==========================================================================
+
+  logic                                 upd_write;
+  logic                                 upd_flag;
+  logic [FfeTaps-1:0][FfeCoefWidth-1:0] upd_coef;
+  logic [FfeTaps-1:0]                   upd_sat;
+
+  dk_ffe_lms #(
+    .Lanes (Lanes)
+  ) u_lms (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .flush_i           (ctrl_i.flush),
+    .canc_valid_i      (canc_valid_i),
+    .canc_data_i       (canc_data_i),
+    .err_valid_i       (err_valid_i),
+    .err_mode_i        (err_mode_i),
+    .err_window_flag_i (window_flag),
+    .err_i             (err_i),
+    .enable_i          (adapt_i.ffe_en),
+    .shift_i           (adapt_i.ffe_shift),
+    .coef_i            (coef_q),
+    .upd_o             (upd_write),
+    .upd_flag_o        (upd_flag),
+    .upd_coef_o        (upd_coef),
+    .upd_sat_o         (upd_sat)
+  );
+
+  // ==========================================================================
+  // Adjoint error (c+21 to c+25)
+  // ==========================================================================
+
+  logic adj_clamp;
+
+  dk_ffe_adjoint #(
+    .Lanes (Lanes)
+  ) u_adjoint (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .flush_i           (ctrl_i.flush),
+    .err_valid_i       (err_valid_i),
+    .err_mode_i        (err_mode_i),
+    .err_window_flag_i (window_flag),
+    .err_i             (err_i),
+    .coef_i            (coef_q),
+    .adj_o             (adj_o),
+    .clamp_o           (adj_clamp)
+  );
+
+  // ==========================================================================
+  // Coefficient writes, bus over initialization over update
+  // ==========================================================================
+
+  logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_d;
+
+  always_comb begin
+    coef_d = coef_q;
+    for (int k = 0; k < FfeTaps; k++) begin
+      if (bus_write && (32'(bus_index) == k)) begin
+        coef_d[k] = bus_wdata;
+      end else if (adapt_i.ffe_init) begin
+        coef_d[k] = (k == FfeCursor) ? FfeCoefWidth'($signed(cfg_i.ffe_init)) <<< InitShift : '0;
+      end else if (upd_write) begin
+        coef_d[k] = upd_coef[k];
+      end
+    end
+  end
+
+  // a saturated update counts even when a bus write or the init replaces it
+  logic upd_sat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_q <= '0;
-    end else if (req_sel && !req_q.write) begin
-      rsp_q.hit   <= 1'b1;
-      rsp_q.rdata <= CbusDataWidth'($signed(coef_q[req_tap]));
+      coef_q    <= '0;
+      upd_sat_q <= 1'b0;
     end else begin
-      rsp_q <= '0;
+      coef_q    <= coef_d;
+      upd_sat_q <= upd_write && (upd_sat != '0);
     end
   end
-
-  assign cbus_rsp_o = rsp_q;
 
   // ==========================================================================
   // Tag pipeline
@@ -316,12 +425,12 @@ module dk_ffe
   assign ffe_soft_o   = res_q[OutStage].folded;
   assign ffe_unfold_o = res_q[OutStage].unfold;
 
-  // nothing is reported in the flush cycle
-  assign sat_evt_o = tag_q[EvtStage].sat && !ctrl_i.flush;
+  // receive clamp (c+20), update saturation and adjoint clamp share the event
+  assign sat_evt_o = (tag_q[EvtStage].sat || upd_sat_q || adj_clamp) && !ctrl_i.flush;
 
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, req_word[9:TapIdxWidth],
-                           req_q.wdata[CbusDataWidth-1:FfeCoefWidth]};
+                           cfg_i, adapt_i};
 
   // ==========================================================================
   // Assertions
@@ -329,21 +438,26 @@ module dk_ffe
 
   // The reset also disables the properties, which Verilator reads as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  `DK_ASSERT(FfeLatency_A, ffe_valid_o |-> $past(canc_valid_i, OutStage - CancLatency),
+  `DK_ASSERT(a_latency, ffe_valid_o |-> $past(canc_valid_i, OutStage - CancLatency),
              clk_i, rst_ni)
-  `DK_ASSERT(FfeStrobeAligned_A, ffe_valid_o && !ctrl_i.flush |-> ctrl_i.strobe, clk_i, rst_ni)
-  `DK_ASSERT(FfeTagTravels_A,
+  `DK_ASSERT(a_strobe_aligned, ffe_valid_o && !ctrl_i.flush |-> ctrl_i.strobe, clk_i, rst_ni)
+  `DK_ASSERT(a_tag_travels,
              ffe_valid_o |-> (ffe_mode_o == $past(canc_mode_i, OutStage - CancLatency))
              && (ffe_flags_o == $past(canc_flags_i, OutStage - CancLatency)), clk_i, rst_ni)
-  `DK_ASSERT(FfeDataKnown_A, ffe_valid_o |-> !$isunknown({ffe_mode_o, ffe_flags_o, ffe_soft_o,
+  `DK_ASSERT(a_data_known, ffe_valid_o |-> !$isunknown({ffe_mode_o, ffe_flags_o, ffe_soft_o,
              ffe_unfold_o}), clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(FfeValidKnown_A, ffe_valid_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(FfeSatKnown_A, sat_evt_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(FfeRspKnown_A, cbus_rsp_o, clk_i, rst_ni)
-  `DK_ASSERT(FfeRspTiming_A, cbus_rsp_o.hit |-> $past(cbus_req_i.valid && !cbus_req_i.write, 2),
+  `DK_ASSERT_KNOWN(a_valid_known, ffe_valid_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_sat_known, sat_evt_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_coef_known, coef_q, clk_i, rst_ni)
+  `DK_ASSERT(a_rsp_timing, cbus_rsp_o.hit |-> $past(cbus_req_i.valid, CbusLatency),
              clk_i, rst_ni)
-  `DK_ASSERT(FfeRspIdle_A, !cbus_rsp_o.hit |-> (cbus_rsp_o.rdata == '0), clk_i, rst_ni)
-  `DK_ASSERT(FfeSatNeedsVector_A, sat_evt_o |-> tag_q[EvtStage].valid, clk_i, rst_ni)
+
+  // taps hold on an update whose window is flagged
+  `DK_ASSERT(a_flagged_update_holds,
+             upd_flag && !bus_write && !adapt_i.ffe_init |=> (coef_q == $past(coef_q)),
+             clk_i, rst_ni)
+  `DK_ASSERT(a_update_needs_enable, upd_write |-> adapt_i.ffe_en && !ctrl_i.flush,
+             clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

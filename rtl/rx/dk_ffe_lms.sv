@@ -1,0 +1,301 @@
+// ============================================================================
+// dk_ffe_lms.sv : least-mean-squares tap update of the FFE
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_ffe_lms
+  import dk_pkg::*;
+#(
+  parameter int unsigned Lanes = 2,
+  localparam int unsigned Taps = FfeTaps
+) (
+  input  logic                                clk_i,
+  // assertions disable on the reset, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                                flush_i,
+
+  // canceller output the filter used (c+8)
+  input  logic                                canc_valid_i,
+  input  logic [Lanes-1:0][CancWidth-1:0]     canc_data_i,
+
+  // slicer error (c+20)
+  input  logic                                err_valid_i,
+  input  mode_e                               err_mode_i,
+  input  logic                                err_window_flag_i,
+  input  logic [Lanes-1:0][ErrWidth-1:0]      err_i,
+
+  // step controls and taps of the write cycle (c+23)
+  input  logic                                enable_i,
+  input  logic [AdaptStepWidth-1:0]           shift_i,
+  input  logic [Taps-1:0][FfeCoefWidth-1:0]   coef_i,
+
+  output logic                                upd_o,
+  output logic                                upd_flag_o,
+  output logic [Taps-1:0][FfeCoefWidth-1:0]   upd_coef_o,
+  output logic [Taps-1:0]                     upd_sat_o
+);
+
+  // ==========================================================================
+  // Widths and stages
+  // ==========================================================================
+
+  localparam int unsigned LineDepth = Taps + Lanes - 1;
+  localparam int unsigned ProdWidth = ErrWidth + CancWidth;
+  localparam int unsigned GradWidth = ProdWidth + 1;
+  localparam int unsigned StepWidth = GradWidth + 1;
+  localparam int unsigned NextWidth = StepWidth + 1;
+  localparam int unsigned TopWidth  = NextWidth - FfeCoefWidth + 1;
+
+  localparam logic [FfeCoefWidth-1:0] CoefMax = {1'b0, {(FfeCoefWidth-1){1'b1}}};
+  localparam logic [FfeCoefWidth-1:0] CoefMin = {1'b1, {(FfeCoefWidth-1){1'b0}}};
+
+  localparam int unsigned TapBefore = FfeCursor - 1;
+  localparam int unsigned TapAfter  = FfeCursor + 1;
+
+  // stage numbers are clocks after the ADC strobe
+  localparam int unsigned DelayFirst = CancLatency + 1;
+  localparam int unsigned ErrStage   = RxLatency;
+  localparam int unsigned ProdStage  = ErrStage + 1;
+  localparam int unsigned SumStage   = ErrStage + 2;
+  localparam int unsigned WriteStage = ErrStage + 3;
+
+  typedef struct packed {
+    logic  valid;
+    logic  adapt;  // TRAIN or DATA
+    logic  data;
+    logic  flag;
+  } tag_t;
+
+  // ==========================================================================
+  // Regressor delay (c+9 to c+20) and line (c+21)
+  // ==========================================================================
+
+  logic [ErrStage:DelayFirst]                   delay_valid_q;
+  logic [ErrStage:DelayFirst][Lanes-1:0][CancWidth-1:0] delay_data_q;
+  logic [LineDepth-1:0][CancWidth-1:0]          line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else if (flush_i) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[ErrStage-1:DelayFirst], canc_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_data_q <= '0;
+    end else begin
+      delay_data_q <= {delay_data_q[ErrStage-1:DelayFirst], canc_data_i};
+    end
+  end
+
+  // entry 0 holds the newest symbol, the last lane of the newest vector
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+    end else if (flush_i) begin
+      line_q <= '0;
+    end else if (delay_valid_q[ErrStage]) begin
+      for (int i = LineDepth - 1; i >= Lanes; i--) begin
+        line_q[i] <= line_q[i-Lanes];
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        line_q[Lanes-1-l] <= delay_data_q[ErrStage][l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Error register and tags (c+21 to c+23)
+  // ==========================================================================
+
+  tag_t [WriteStage:ProdStage]         tag_q;
+  tag_t                                tag_in;
+  logic [Lanes-1:0][ErrWidth-1:0]      err_q;
+
+  always_comb begin
+    tag_in       = '0;
+    tag_in.valid = err_valid_i;
+    tag_in.adapt = (err_mode_i == ModeTrain) || (err_mode_i == ModeData);
+    tag_in.data  = err_mode_i == ModeData;
+    tag_in.flag  = err_window_flag_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (flush_i) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[WriteStage-1:ProdStage], tag_in};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else if (err_valid_i) begin
+      err_q <= err_i;
+    end
+  end
+
+  // ==========================================================================
+  // Error times regressor (c+21)
+  // ==========================================================================
+
+  logic signed [ProdWidth-1:0] prod_d [Lanes][Taps];
+  logic signed [ProdWidth-1:0] prod_q [Lanes][Taps];
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      for (int k = 0; k < Taps; k++) begin
+        prod_d[l][k] = ProdWidth'($signed(err_q[l])) * ProdWidth'($signed(line_q[Lanes-1-l+k]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < Lanes; l++) begin
+        for (int k = 0; k < Taps; k++) begin
+          prod_q[l][k] <= '0;
+        end
+      end
+    end else if (tag_q[ProdStage].valid) begin
+      prod_q <= prod_d;
+    end
+  end
+
+  // ==========================================================================
+  // Lane sum (c+22)
+  // ==========================================================================
+
+  logic signed [GradWidth-1:0] grad_d [Taps];
+  logic signed [GradWidth-1:0] grad_q [Taps];
+
+  always_comb begin
+    for (int k = 0; k < Taps; k++) begin
+      grad_d[k] = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        grad_d[k] += GradWidth'(prod_q[l][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < Taps; k++) begin
+        grad_q[k] <= '0;
+      end
+    end else if (tag_q[SumStage].valid) begin
+      grad_q <= grad_d;
+    end
+  end
+
+  // ==========================================================================
+  // Step, rounding and saturating write (c+23)
+  // ==========================================================================
+
+  // With h = floor(2g / 2^Sf), W - rnd(g, Sf) is W + ~(h >>> 1) + !h[0] for
+  // every shift including 0. In DATA the pair beside the cursor becomes
+  // W + ~(h5 >>> 2) + ~(h7 >>> 2) + 2 - f, f being the carry of the four low
+  // bits. The shift is read in this cycle, so the rounding costs no adder and
+  // the add is a written-out parallel prefix, because a mapped ripple adder
+  // does not fit behind the shifter.
+  function automatic logic [NextWidth-1:0] prefix_add(input logic [NextWidth-1:0] x,
+                                                      input logic [NextWidth-1:0] y,
+                                                      input logic             carry);
+    logic [NextWidth-1:0] gen;
+    logic [NextWidth-1:0] prop;
+    logic [NextWidth-1:0] half;
+    half     = x ^ y;
+    gen      = x & y;
+    prop     = half;
+    gen[0]   = gen[0] | (half[0] & carry);
+    for (int d = 1; d < NextWidth; d = 2 * d) begin
+      for (int i = NextWidth - 1; i >= d; i--) begin
+        gen[i]  = gen[i] | (prop[i] & gen[i-d]);
+        prop[i] = prop[i] & prop[i-d];
+      end
+    end
+    return half ^ {gen[NextWidth-2:0], carry};
+  endfunction
+
+  logic signed [StepWidth-1:0] step_h [Taps];
+  logic [NextWidth-1:0]        coef_ext;
+  logic [NextWidth-1:0]        step_inv;
+  logic [NextWidth-1:0]        before_inv;
+  logic [NextWidth-1:0]        after_inv;
+  logic [NextWidth-1:0]        pair_sum;
+  logic [NextWidth-1:0]        pair_carry;
+  logic [2:0]                  pair_low;
+  logic [1:0]                  pair_half;
+  logic [NextWidth-1:0]        next_w [Taps];
+  logic [TopWidth-1:0]         next_top;
+
+  always_comb begin
+    for (int k = 0; k < Taps; k++) begin
+      step_h[k] = $signed({grad_q[k], 1'b0}) >>> shift_i;
+    end
+
+    pair_low   = 3'(step_h[TapBefore][1]) + 3'(step_h[TapBefore][0])
+                 + 3'(step_h[TapAfter][1]) + 3'(step_h[TapAfter][0]);
+    pair_half  = 2'(pair_low >> 1);
+    before_inv = ~NextWidth'(step_h[TapBefore] >>> 2);
+    after_inv  = ~NextWidth'(step_h[TapAfter] >>> 2);
+
+    for (int k = 0; k < Taps; k++) begin
+      coef_ext   = NextWidth'($signed(coef_i[k]));
+      pair_sum   = '0;
+      pair_carry = '0;
+      step_inv   = '0;
+      if (tag_q[WriteStage].data && ((k == TapBefore) || (k == TapAfter))) begin
+        pair_sum   = coef_ext ^ before_inv ^ after_inv;
+        pair_carry = {(coef_ext[NextWidth-2:0] & before_inv[NextWidth-2:0])
+                      | (coef_ext[NextWidth-2:0] & after_inv[NextWidth-2:0])
+                      | (before_inv[NextWidth-2:0] & after_inv[NextWidth-2:0]),
+                      pair_half == 2'd0};
+        next_w[k]  = prefix_add(pair_sum, pair_carry, pair_half != 2'd2);
+      end else begin
+        step_inv   = ~NextWidth'(step_h[k] >>> 1);
+        next_w[k]  = prefix_add(coef_ext, step_inv, !step_h[k][0]);
+      end
+
+      next_top     = next_w[k][NextWidth-1:FfeCoefWidth-1];
+      upd_sat_o[k] = !((&next_top) || !(|next_top));
+      if (upd_sat_o[k]) begin
+        upd_coef_o[k] = next_top[TopWidth-1] ? CoefMin : CoefMax;
+      end else begin
+        upd_coef_o[k] = next_w[k][FfeCoefWidth-1:0];
+      end
+    end
+  end
+
+  assign upd_flag_o = tag_q[WriteStage].valid && tag_q[WriteStage].adapt
+                      && tag_q[WriteStage].flag;
+  assign upd_o      = tag_q[WriteStage].valid && tag_q[WriteStage].adapt
+                      && !tag_q[WriteStage].flag && enable_i && !flush_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `DK_ASSERT(a_regressor_meets_error, !flush_i |-> (delay_valid_q[ErrStage] == err_valid_i),
+             clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_upd_known, upd_o, clk_i, rst_ni)
+  `DK_ASSERT(a_upd_data_known, upd_o |-> !$isunknown({upd_coef_o, upd_sat_o}), clk_i, rst_ni)
+  `DK_ASSERT(a_no_upd_when_flagged, upd_flag_o |-> !upd_o, clk_i, rst_ni)
+
+  // DATA steps move the taps beside the cursor together
+  `DK_ASSERT(a_cursor_pair_together,
+             upd_o && tag_q[WriteStage].data && !upd_sat_o[TapBefore] && !upd_sat_o[TapAfter]
+             |-> (upd_coef_o[TapAfter] - upd_coef_o[TapBefore])
+                 == (coef_i[TapAfter] - coef_i[TapBefore]), clk_i, rst_ni)
+
+endmodule
