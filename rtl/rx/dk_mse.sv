@@ -63,8 +63,8 @@ module dk_mse
 
   // The reset also disables the properties, which Verilator reads as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  `DK_ASSERT(MseOnlyOnUpdate_A, (acc_q != $past(acc_q)) |-> $past(update_i), clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(MseKnown_A, mse_o, clk_i, rst_ni)
+  `DK_ASSERT(a_only_on_update, (acc_q != $past(acc_q)) |-> $past(update_i), clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_mse_known, mse_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -15,12 +15,12 @@ module dk_slicer
   input  ctrl_t                                ctrl_i,
   input  cfg_t                                 cfg_i,
 
-  // equalized values
-  input  logic                                 ffe_valid_i,
-  input  mode_e                                ffe_mode_i,
-  input  flags_t                               ffe_flags_i,
-  input  logic [Lanes-1:0][SoftWidth-1:0]      ffe_soft_i,
-  input  logic [Lanes-1:0][UnfoldWidth-1:0]    ffe_unfold_i,
+  // summing point (c+17)
+  input  logic                                 sum_valid_i,
+  input  mode_e                                sum_mode_i,
+  input  flags_t                               sum_flags_i,
+  input  logic [Lanes-1:0][SoftWidth-1:0]      sum_soft_i,
+  input  logic [Lanes-1:0][UnfoldWidth-1:0]    sum_unfold_i,
 
   // decisions and errors
   output logic                                 slc_valid_o,
@@ -32,7 +32,13 @@ module dk_slicer
   output logic [Lanes-1:0][UnfoldWidth-1:0]    tim_y_o,
   output logic [Lanes-1:0][UnfoldDecWidth-1:0] tim_d_o,
   output logic [MseWidth-1:0]                  mse_o,
-  output logic [MseWidth-1:0]                  margin_o
+  output logic [MseWidth-1:0]                  margin_o,
+
+  // the same vector one cycle before the port (c+19), for the BLW loop
+  output logic                                 blw_valid_o,
+  output mode_e                                blw_mode_o,
+  output flags_t                               blw_flags_o,
+  output logic [Lanes-1:0][ErrWidth-1:0]       blw_err_o
 );
 
   // ==========================================================================
@@ -70,14 +76,15 @@ module dk_slicer
   // Tag pipeline
   // ==========================================================================
 
-  tag_t [OutStage:InStage] tag_q;
-  tag_t                    tag_in;
+  // the summing-point register of the DFE is the first stage
+  tag_t                      tag_in;
+  tag_t [OutStage:SliceStage] tag_q;
 
   always_comb begin
     tag_in       = '0;
-    tag_in.valid = ffe_valid_i;
-    tag_in.mode  = ffe_mode_i;
-    tag_in.flags = ffe_flags_i;
+    tag_in.valid = sum_valid_i;
+    tag_in.mode  = sum_mode_i;
+    tag_in.flags = sum_flags_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,27 +93,10 @@ module dk_slicer
     end else if (ctrl_i.flush) begin
       tag_q <= '0;
     end else begin
-      tag_q[InStage] <= tag_in;
-      for (int s = InStage + 1; s <= OutStage; s++) begin
+      tag_q[SliceStage] <= tag_in;
+      for (int s = SliceStage + 1; s <= OutStage; s++) begin
         tag_q[s] <= tag_q[s-1];
       end
-    end
-  end
-
-  // ==========================================================================
-  // DFE summing point, bypassed (c+16)
-  // ==========================================================================
-
-  logic [Lanes-1:0][SoftWidth-1:0]   soft_q;
-  logic [Lanes-1:0][UnfoldWidth-1:0] unfold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      soft_q   <= '0;
-      unfold_q <= '0;
-    end else if (ffe_valid_i) begin
-      soft_q   <= ffe_soft_i;
-      unfold_q <= ffe_unfold_i;
     end
   end
 
@@ -121,13 +111,13 @@ module dk_slicer
   slice_t                           slice_d;
   slice_t                           slice_q;
 
-  assign mode_slice = tag_q[InStage].mode;
+  assign mode_slice = tag_in.mode;
 
   always_comb begin
     slice_d = '0;
     for (int l = 0; l < Lanes; l++) begin
-      q  = $signed(soft_q[l]);
-      yu = $signed(unfold_q[l]);
+      q  = $signed(sum_soft_i[l]);
+      yu = $signed(sum_unfold_i[l]);
 
       if (mode_slice == ModeData) begin
         // nearest odd level of the folded and the unfolded value, ties up
@@ -150,7 +140,7 @@ module dk_slicer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slice_q <= '0;
-    end else if (tag_q[InStage].valid) begin
+    end else if (tag_in.valid) begin
       slice_q <= slice_d;
     end
   end
@@ -200,6 +190,11 @@ module dk_slicer
   assign tim_y_o     = out_q.tim_y;
   assign tim_d_o     = out_q.tim_d;
 
+  assign blw_valid_o = tag_q[OutStage-1].valid;
+  assign blw_mode_o  = tag_q[OutStage-1].mode;
+  assign blw_flags_o = tag_q[OutStage-1].flags;
+  assign blw_err_o   = square_q.err;
+
   // ==========================================================================
   // MSE and margin (c+20)
   // ==========================================================================
@@ -239,20 +234,20 @@ module dk_slicer
 
   // The reset also disables the properties, which Verilator reads as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  `DK_ASSERT(SlcLatency_A, slc_valid_o |-> $past(ffe_valid_i, OutStage - FfeLatency),
+  `DK_ASSERT(a_latency, slc_valid_o |-> $past(sum_valid_i, OutStage - InStage),
              clk_i, rst_ni)
-  `DK_ASSERT(SlcStrobeAligned_A, slc_valid_o && !ctrl_i.flush |-> ctrl_i.strobe, clk_i, rst_ni)
-  `DK_ASSERT(SlcTagTravels_A,
-             slc_valid_o |-> (slc_mode_o == $past(ffe_mode_i, OutStage - FfeLatency))
-             && (slc_flags_o == $past(ffe_flags_i, OutStage - FfeLatency)), clk_i, rst_ni)
-  `DK_ASSERT(SlcSoftTravels_A,
-             slc_valid_o |-> (slc_soft_o == $past(ffe_soft_i, OutStage - FfeLatency)),
+  `DK_ASSERT(a_strobe_aligned, slc_valid_o && !ctrl_i.flush |-> ctrl_i.strobe, clk_i, rst_ni)
+  `DK_ASSERT(a_tag_travels,
+             slc_valid_o |-> (slc_mode_o == $past(sum_mode_i, OutStage - InStage))
+             && (slc_flags_o == $past(sum_flags_i, OutStage - InStage)), clk_i, rst_ni)
+  `DK_ASSERT(a_soft_travels,
+             slc_valid_o |-> (slc_soft_o == $past(sum_soft_i, OutStage - InStage)),
              clk_i, rst_ni)
-  `DK_ASSERT(SlcDataKnown_A, slc_valid_o |-> !$isunknown({slc_mode_o, slc_flags_o, slc_soft_o,
+  `DK_ASSERT(a_data_known, slc_valid_o |-> !$isunknown({slc_mode_o, slc_flags_o, slc_soft_o,
              slc_dec_o, slc_err_o, tim_y_o, tim_d_o}), clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(SlcValidKnown_A, slc_valid_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(SlcMarginKnown_A, margin_o, clk_i, rst_ni)
-  `DK_ASSERT(SlcMseClean_A, (mse_o != $past(mse_o)) |-> $past(slc_valid_o && (slc_flags_o == '0)
+  `DK_ASSERT_KNOWN(a_valid_known, slc_valid_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_margin_known, margin_o, clk_i, rst_ni)
+  `DK_ASSERT(a_mse_clean, (mse_o != $past(mse_o)) |-> $past(slc_valid_o && (slc_flags_o == '0)
              && !ctrl_i.flush && ((slc_mode_o == ModeTrain) || (slc_mode_o == ModeData))),
              clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
