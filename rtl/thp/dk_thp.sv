@@ -307,22 +307,22 @@ module dk_thp
   // Assertions
   // ==========================================================================
 
-  `DK_ASSERT_ALWAYS(ThpNoLoadInReset, !rst_ni |-> !ld_ready_o, clk_i)
+  `DK_ASSERT_ALWAYS(a_no_load_in_reset, !rst_ni |-> !ld_ready_o, clk_i)
 
-  `DK_ASSERT(ThpNoLoadInData, ld_accept |-> (ctrl_i.mode != ModeData), clk_i, rst_ni)
+  `DK_ASSERT(a_no_load_in_data, ld_accept |-> (ctrl_i.mode != ModeData), clk_i, rst_ni)
 
-  `DK_ASSERT(ThpDacOnStrobe, dac_valid_o |-> strobe, clk_i, rst_ni)
+  `DK_ASSERT(a_dac_on_strobe, dac_valid_o |-> strobe, clk_i, rst_ni)
 
-  `DK_ASSERT(ThpHistLatency,
+  `DK_ASSERT(a_hist_latency,
              hist_valid_o == ($past(strobe, ThpLatency) && $past(rst_ni, 1) && $past(rst_ni, 2)
                               && $past(rst_ni, 3) && !flush && !$past(flush, 1)
                               && !$past(flush, 2) && !$past(flush, 3)),
              clk_i, rst_ni)
 
-  `DK_ASSERT(ThpReadyPrepared, |(ready & prep_busy) == 1'b0, clk_i, rst_ni)
+  `DK_ASSERT(a_ready_prepared, |(ready & prep_busy) == 1'b0, clk_i, rst_ni)
 
-  `DK_ASSERT(ThpStrobeNotFlush, !(strobe && flush), clk_i, rst_ni)
+  `DK_ASSERT(a_strobe_not_flush, !(strobe && flush), clk_i, rst_ni)
 
-  `DK_ASSERT_KNOWN(ThpDacKnown, {dac_valid_o, dac_data_o, hist_valid_o, hist_code_o}, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_dac_known, {dac_valid_o, dac_data_o, hist_valid_o, hist_code_o}, clk_i, rst_ni)
 
 endmodule

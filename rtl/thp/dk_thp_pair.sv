@@ -43,9 +43,13 @@ module dk_thp_pair
   // Types
   // ==========================================================================
 
-  // every precoder sum is taken modulo 2^27, units of 2^-18 level
-  localparam int unsigned SumWidth  = 27;
-  localparam int unsigned OffWidth  = SumWidth - 10;
+  // every precoder sum is taken modulo 2^33, units of 2^-24 level
+  localparam int unsigned SumWidth  = 33;
+  localparam int unsigned DacShift  = 19;
+  localparam int unsigned FineShift = 13;
+  localparam int unsigned FineBits  = DacShift - FineShift;
+  localparam int unsigned OffShift  = 16;
+  localparam int unsigned OffWidth  = SumWidth - OffShift;
   localparam int unsigned FoldCount = 16;
   localparam int unsigned IdxCount  = 32;
   localparam int unsigned LateDepth = 3;
@@ -54,19 +58,41 @@ module dk_thp_pair
   typedef logic [OffWidth-1:0] off_t;
   typedef logic [4:0]          fold_idx_t;  // R[13:9], W = idx[4:1] + idx[0]
 
-  function automatic sum_t coef_product(input logic [CWidth-1:0] coef,
-                                        input logic [DacWidth-1:0] code);
-    return sum_t'($signed(coef) * $signed(code));
+  // fed-back value Xf = 64 X + frac + half, kept unadded
+  typedef struct packed {
+    logic [DacWidth-1:0] code;
+    logic [FineBits-1:0] frac;   // U[18:13] - 32, signed
+    logic                half;   // U[12]
+  } fine_t;
+
+  // Xf from the low bits of the biased sum, whose top bits give X
+  function automatic fine_t fine_of(input logic [DacWidth-1:0] code,
+                                    input logic [DacShift-1:FineShift-1] low);
+    fine_t fine;
+    fine.code = code;
+    fine.frac = {~low[DacShift-1], low[DacShift-2:FineShift]};
+    fine.half = low[FineShift-1];
+    return fine;
+  endfunction
+
+  function automatic sum_t coef_product(input logic [CWidth-1:0] coef, input fine_t fine);
+    sum_t code_part;
+    sum_t frac_part;
+    sum_t half_part;
+    code_part = sum_t'($signed(coef) * $signed(fine.code)) << FineBits;
+    frac_part = sum_t'($signed(coef) * $signed(fine.frac));
+    half_part = fine.half ? sum_t'($signed(coef)) : '0;
+    return code_part + frac_part + half_part;
   endfunction
 
   function automatic sum_t level_product(input logic [ThpCoefWidth:0] coef,
                                          input logic [4:0] level);
-    return sum_t'($signed(coef) * $signed(level)) << 5;
+    return sum_t'($signed(coef) * $signed(level)) << 11;
   endfunction
 
   function automatic sum_t n2_product(input logic [N2Width-1:0] n2,
                                       input logic [4:0] level);
-    return sum_t'($signed({1'b0, n2}) * $signed(level)) << 5;
+    return sum_t'($signed({1'b0, n2}) * $signed(level)) << 11;
   endfunction
 
   function automatic logic [3:0] fold_of(input fold_idx_t idx);
@@ -93,7 +119,7 @@ module dk_thp_pair
     end
   end
 
-  // fold-count multiples of B1 and N2, shifted by 10
+  // fold-count multiples of B1 and N2, shifted by 16
   off_t [FoldCount-1:0] off_b1;
   off_t [FoldCount-1:0] off_n2;
 
@@ -105,7 +131,7 @@ module dk_thp_pair
   end
 
   function automatic sum_t off_of(input off_t off);
-    return {off, 10'b0};
+    return {off, OffShift'(0)};
   endfunction
 
   // ==========================================================================
@@ -131,7 +157,7 @@ module dk_thp_pair
       assign level_m2 = prev_q[0];
     end
 
-    assign pre_d[l] = (sum_t'($signed(level_i[l])) << 18) + sum_t'(1 << 12)
+    assign pre_d[l] = (sum_t'($signed(level_i[l])) << 24) + (sum_t'(1) << (DacShift - 1))
                     - level_product({b1_q[ThpCoefWidth-1], b1_q}, level_m1)
                     + n2_product(n2_q, level_m2);
   end
@@ -179,17 +205,18 @@ module dk_thp_pair
   // E = a - 32 W, so the B1 and N2 terms split into level products, formed a
   // clock ahead, and fold-count multiples picked by the registered fold
   // index. The only products left in the loop are C2 and C3 with the newest
-  // codes.
+  // fed-back values. The sums carry the DAC rounding bias, so R is their top
+  // bits and the fine rounding of Xf moves into its frac and half fields.
 
-  // X and fold index of the last two symbols, newest first
-  logic [1:0][DacWidth-1:0] x_q;
+  // Xf and fold index of the last two symbols, newest first
+  fine_t [1:0]              x_q;
   fold_idx_t [1:0]          idx_q;
 
   // contributions of older outputs to the next symbols
   sum_t [AccTaps-1:0]       acc_q;
   sum_t [AccTaps-1:0]       acc_d;
 
-  logic [Lanes-1:0][DacWidth-1:0] x_new;
+  fine_t [Lanes-1:0]              x_new;
   fold_idx_t [Lanes-1:0]          idx_new;
 
   off_t [IdxCount-1:0] off_b1_idx;
@@ -201,6 +228,7 @@ module dk_thp_pair
 
   sum_t        u0;
   logic [13:0] r0;
+  fine_t       fine0;
 
   if (Lanes == 2) begin : g_loop_two
 
@@ -213,7 +241,8 @@ module dk_thp_pair
               + off_of(off_b1_idx[idx_q[0]])
               - off_of(off_n2[fold_of(idx_q[1])])
               - coef_product(c_q[2], x_q[1]);
-    assign r0 = u0[SumWidth-1:13];
+    assign r0    = u0[SumWidth-1:DacShift];
+    assign fine0 = fine_of(r0[9:0], u0[DacShift-1:FineShift-1]);
 
     // lane 1: one candidate per fold count of lane 0
     assign base1 = s3_pre_q[1] + acc_q[1]
@@ -222,29 +251,30 @@ module dk_thp_pair
                  - coef_product(c_q[3], x_q[1]);
 
     for (genvar t = 0; t < IdxCount; t++) begin : g_cand
-      assign cand1[t] = base1[SumWidth-1:10] + off_b1_idx[t];
+      assign cand1[t] = base1[SumWidth-1:OffShift] + off_b1_idx[t];
     end
 
     assign sel1 = cand1[r0[13:9]];
 
-    assign x_new   = {sel1[12:3], r0[9:0]};
+    assign x_new   = {fine_of(sel1[12:3], {sel1[2:0], base1[OffShift-1:FineShift-1]}), fine0};
     assign idx_new = {sel1[16:12], r0[13:9]};
 
     logic unused_low;
-    assign unused_low = ^{u0[12:0], base1[9:0], sel1[2:0]};
+    assign unused_low = ^{u0[FineShift-2:0], base1[FineShift-2:0]};
 
   end else begin : g_loop_one
 
     assign u0 = s3_pre_q[0] + acc_q[0]
               + off_of(off_b1_idx[idx_q[0]])
               - off_of(off_n2[fold_of(idx_q[1])]);
-    assign r0 = u0[SumWidth-1:13];
+    assign r0    = u0[SumWidth-1:DacShift];
+    assign fine0 = fine_of(r0[9:0], u0[DacShift-1:FineShift-1]);
 
-    assign x_new   = r0[9:0];
+    assign x_new   = fine0;
     assign idx_new = r0[13:9];
 
     logic unused_low;
-    assign unused_low = ^u0[12:0];
+    assign unused_low = ^u0[FineShift-2:0];
 
   end
 
@@ -271,9 +301,11 @@ module dk_thp_pair
   end
 
   logic [Lanes-1:0][DacWidth-1:0] code_new;
-  assign code_new = s3_data_q ? x_new : s3_bypass_q;
+  for (genvar l = 0; l < Lanes; l++) begin : g_code
+    assign code_new[l] = s3_data_q ? x_new[l].code : s3_bypass_q[l];
+  end
 
-  logic [1:0][DacWidth-1:0] x_next;
+  fine_t [1:0]              x_next;
   fold_idx_t [1:0]          idx_next;
 
   if (Lanes == 2) begin : g_state_two
@@ -337,17 +369,17 @@ module dk_thp_pair
   // Assertions
   // ==========================================================================
 
-  `DK_ASSERT(ThpStateZeroOutsideData,
+  `DK_ASSERT(a_state_zero_outside_data,
              (s3_valid_q && !s3_data_q) |=> (x_q == '0 && idx_q == '0 && acc_q == '0),
              clk_i, rst_ni)
 
-  // a zero live set passes 32 * a through unchanged
-  logic [Lanes-1:0][DacWidth-1:0] scaled_level;
+  // a zero live set passes 32 * a through unchanged, with no fraction
+  fine_t [Lanes-1:0] scaled_level;
   for (genvar l = 0; l < Lanes; l++) begin : g_scaled
-    assign scaled_level[l] = {s3_level_q[l], 5'b0};
+    assign scaled_level[l] = '{code: {s3_level_q[l], 5'b0}, frac: '0, half: 1'b0};
   end
 
-  `DK_ASSERT(ThpZeroSetCode,
+  `DK_ASSERT(a_zero_set_code,
              (s3_valid_q && s3_data_q && b1_q == '0 && n2_q == '0 && c_q == '0)
                |-> (x_new == scaled_level),
              clk_i, rst_ni)

@@ -159,11 +159,11 @@ module dk_thp_prep
   // ==========================================================================
 
   // the live load reads the prepared set up to one clock after a restart
-  `DK_ASSERT(ThpPrepWriteLate,
+  `DK_ASSERT(a_prep_write_late,
              restart_i |=> !write_q ##1 !write_q,
              clk_i, rst_ni)
 
-  `DK_ASSERT(ThpPrepTapRange,
+  `DK_ASSERT(a_prep_tap_range,
              write_q |-> (write_tap_q >= TapWidth'(2) && write_tap_q <= TapWidth'(ThpLookTaps)),
              clk_i, rst_ni)
 
