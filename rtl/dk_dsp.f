@@ -2,6 +2,7 @@ rtl/pkg/dk_pkg.sv
 rtl/wrap/dk_rst_sync.sv
 rtl/wrap/dk_ram_sp.sv
 rtl/cbus/dk_cbus_port.sv
+rtl/cbus/dk_loop_reg.sv
 rtl/thp/dk_thp_shadow.sv
 rtl/thp/dk_thp_prep.sv
 rtl/thp/dk_thp_pair.sv
@@ -10,9 +11,16 @@ rtl/rx/dk_rxcond.sv
 rtl/canc/dk_csa_tree.sv
 rtl/canc/dk_canc_coef.sv
 rtl/canc/dk_canc_fir.sv
+rtl/canc/dk_canc_rr.sv
+rtl/canc/dk_canc_err.sv
+rtl/canc/dk_canc_lms.sv
 rtl/canc/dk_echo.sv
 rtl/canc/dk_next.sv
+rtl/rx/dk_ffe_lms.sv
+rtl/rx/dk_ffe_adjoint.sv
 rtl/rx/dk_ffe.sv
+rtl/rx/dk_dfe_csa.sv
+rtl/rx/dk_dfe.sv
 rtl/rx/dk_mse.sv
 rtl/rx/dk_slicer.sv
 rtl/timing/dk_strobe.sv
@@ -21,4 +29,7 @@ rtl/timing/dk_timing.sv
 rtl/regs/dk_counter.sv
 rtl/regs/dk_coef_window.sv
 rtl/regs/dk_regs.sv
+rtl/super/dk_sched.sv
+rtl/super/dk_export.sv
+rtl/super/dk_super.sv
 rtl/top/dk_dsp.sv

@@ -1,0 +1,335 @@
+// ============================================================================
+// dk_sched.sv : training schedule, adaptation controls and export trigger
+// ============================================================================
+
+`include "dk_assert.svh"
+
+module dk_sched
+  import dk_pkg::*;
+#(
+  parameter bit ApBuild = 1'b0
+) (
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  input  ctrl_t                                     ctrl_i,
+  input  mode_e                                     mode_i,
+  input  cfg_t                                      cfg_i,
+  input  logic   [      NumPairs-1:0][MseWidth-1:0] mse_i,
+  input  logic                                      export_busy_i,
+  output adapt_t                                    adapt_o,
+  output phase_e                                    phase_o,
+  output logic   [AdaptStepWidth-1:0]               ffe_shift_o,
+  output logic                                      export_start_o
+);
+
+  localparam int unsigned TimerWidth = 16;
+
+  typedef logic [TimerWidth-1:0] timer_t;
+  typedef logic [TimerWidth:0] timer_ext_t;
+
+  logic strobe;
+  logic flush;
+  logic mode_change;
+
+  assign strobe      = ctrl_i.strobe;
+  assign flush       = ctrl_i.flush;
+  assign mode_change = strobe && (mode_i != ctrl_i.mode);
+
+  // ==========================================================================
+  // Phase, timer and anneal shift
+  // ==========================================================================
+
+  phase_e                      phase_q;
+  phase_e                      phase_d;
+  timer_t                      timer_q;
+  timer_t                      timer_d;
+  logic   [AdaptStepWidth-1:0] shift_q;
+  logic   [AdaptStepWidth-1:0] shift_d;
+  timer_t                      limit;
+  logic                        timer_done;
+  logic                        enter_tset;
+  logic                        enter_tadp;
+
+  always_comb begin
+    case (phase_q)
+      PhaseHold: limit = cfg_i.holdoff;
+      PhaseQset: limit = cfg_i.q_settle;
+      PhaseTset: limit = cfg_i.t_settle;
+      default:   limit = cfg_i.anneal;
+    endcase
+  end
+
+  // a limit of 0 passes like a limit of 1
+  assign timer_done = (timer_ext_t'(timer_q) + timer_ext_t'(1)) >= timer_ext_t'(limit);
+
+  always_comb begin
+    phase_d    = phase_q;
+    timer_d    = timer_q;
+    shift_d    = shift_q;
+    enter_tset = 1'b0;
+    enter_tadp = 1'b0;
+
+    if (flush) begin
+      phase_d = (ctrl_i.mode == ModeOff) ? PhaseOff : PhaseHold;
+      timer_d = '0;
+    end else if (mode_change) begin
+      phase_d = (mode_i == ModeOff) ? PhaseOff : PhaseHold;
+      timer_d = '0;
+    end else if (strobe) begin
+      case (phase_q)
+        PhaseHold, PhaseQset, PhaseTset: begin
+          if (timer_done) begin
+            timer_d = '0;
+            case (phase_q)
+              PhaseQset: phase_d = PhaseQcan;
+              PhaseTset: phase_d = PhaseTadp;
+              default: begin
+                case (ctrl_i.mode)
+                  ModeQuiet: phase_d = PhaseQset;
+                  ModeTrain: phase_d = PhaseTset;
+                  ModeData:  phase_d = PhaseDtrk;
+                  default:   phase_d = PhaseOff;
+                endcase
+              end
+            endcase
+            enter_tset = (phase_d == PhaseTset);
+            enter_tadp = (phase_d == PhaseTadp);
+          end else begin
+            timer_d = timer_q + timer_t'(1);
+          end
+        end
+
+        // the anneal timer rests once A has reached the floor
+        PhaseTadp: begin
+          if (shift_q < cfg_i.ffe_floor) begin
+            if (timer_done) begin
+              timer_d = '0;
+              shift_d = shift_q + AdaptStepWidth'(1);
+            end else begin
+              timer_d = timer_q + timer_t'(1);
+            end
+          end
+        end
+
+        default: ;
+      endcase
+
+      if (enter_tadp) begin
+        shift_d = cfg_i.ffe_start;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseOff;
+      timer_q <= '0;
+      shift_q <= '0;
+    end else begin
+      phase_q <= phase_d;
+      timer_q <= timer_d;
+      shift_q <= shift_d;
+    end
+  end
+
+  assign phase_o     = phase_q;
+  assign ffe_shift_o = shift_q;
+
+  // ==========================================================================
+  // Export trigger
+  // ==========================================================================
+
+  timer_t dwell_q;
+  logic   started_q;
+  logic   freeze_q;
+  logic   mse_below;
+  logic   dwell_done;
+  logic   trigger_armed;
+  logic   export_start;
+  logic   start_q;
+
+  always_comb begin
+    mse_below = 1'b1;
+    for (int p = 0; p < NumPairs; p++) begin
+      mse_below &= (mse_i[p] < cfg_i.export_mse);
+    end
+  end
+
+  // An export still streaming from an earlier TADP phase (across a flush)
+  // keeps the trigger off, so the engine never restarts mid-stream.
+  assign trigger_armed = strobe && !mode_change && (phase_q == PhaseTadp)
+                      && cfg_i.sched_en && cfg_i.dfe_en
+                      && (shift_q == cfg_i.ffe_floor)
+                      && !started_q && !export_busy_i;
+
+  assign dwell_done = (timer_ext_t'(dwell_q) + timer_ext_t'(1)) >= timer_ext_t'(cfg_i.export_dwell);
+  assign export_start = trigger_armed && mse_below && dwell_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dwell_q   <= '0;
+      started_q <= 1'b0;
+      freeze_q  <= 1'b0;
+      start_q   <= 1'b0;
+    end else begin
+      start_q <= export_start;
+
+      if (flush) begin
+        dwell_q <= '0;
+      end else if (strobe) begin
+        dwell_q <= (trigger_armed && mse_below && !dwell_done) ? dwell_q + timer_t'(1) : '0;
+      end
+
+      if (export_start) begin
+        started_q <= 1'b1;
+      end else if (enter_tadp) begin
+        started_q <= 1'b0;
+      end
+
+      if (export_start) begin
+        freeze_q <= 1'b1;
+      end else if (strobe && (mode_i != ModeTrain)) begin
+        freeze_q <= 1'b0;
+      end
+    end
+  end
+
+  // the export starts in the cycle after its trigger strobe, so every control
+  // between the supervisor and the DFE comes from a register
+  assign export_start_o = start_q;
+
+  // ==========================================================================
+  // Initialization pulses
+  // ==========================================================================
+
+  logic ffe_init_q;
+  logic dfe_init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ffe_init_q <= 1'b0;
+      dfe_init_q <= 1'b0;
+    end else begin
+      ffe_init_q <= enter_tset && cfg_i.sched_en && cfg_i.ffe_en;
+      dfe_init_q <= enter_tset && cfg_i.sched_en && cfg_i.dfe_en;
+    end
+  end
+
+  // ==========================================================================
+  // Adaptation controls
+  // ==========================================================================
+
+  // The controls follow the registered phase, or the current mode with the
+  // schedule disabled, and the live configuration.
+  logic                      agc_run;
+  logic                      dc_run;
+  logic                      blw_run;
+  logic                      canc_run;
+  logic                      ffe_run;
+  logic                      dfe_run;
+  logic [AdaptStepWidth-1:0] canc_step;
+  logic [AdaptStepWidth-1:0] ffe_step;
+
+  always_comb begin
+    agc_run    = 1'b1;
+    dc_run     = 1'b1;
+    blw_run    = 1'b1;
+    canc_run   = 1'b0;
+    ffe_run    = 1'b0;
+    dfe_run    = 1'b0;
+    canc_step  = cfg_i.canc_t_shift;
+    ffe_step   = cfg_i.ffe_floor;
+
+    if (cfg_i.sched_en) begin
+      agc_run = (phase_q == PhaseQset) || (phase_q == PhaseTset);
+      dc_run  = (phase_q != PhaseOff) && (phase_q != PhaseHold);
+      blw_run = (phase_q == PhaseTadp) || (phase_q == PhaseDtrk);
+      case (phase_q)
+        PhaseQcan: begin
+          canc_run   = 1'b1;
+          canc_step  = cfg_i.canc_q_shift;
+        end
+        PhaseTadp: begin
+          canc_run = 1'b1;
+          ffe_run  = 1'b1;
+          dfe_run  = 1'b1;
+          ffe_step = shift_q;
+        end
+        PhaseDtrk: begin
+          canc_run  = 1'b1;
+          ffe_run   = 1'b1;
+          canc_step = cfg_i.canc_d_shift;
+        end
+        default: ;
+      endcase
+    end else begin
+      case (ctrl_i.mode)
+        ModeQuiet: begin
+          canc_run   = 1'b1;
+          canc_step  = cfg_i.canc_q_shift;
+        end
+        ModeTrain: begin
+          canc_run = 1'b1;
+          ffe_run  = 1'b1;
+          dfe_run  = 1'b1;
+        end
+        ModeData: begin
+          canc_run  = 1'b1;
+          ffe_run   = 1'b1;
+          canc_step = cfg_i.canc_d_shift;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    adapt_o = '0;
+    adapt_o.agc_hold = !agc_run;
+    adapt_o.dc_hold = !dc_run;
+    adapt_o.blw_hold = !blw_run;
+    adapt_o.tim_hold = !blw_run;
+    adapt_o.echo_en = canc_run && cfg_i.echo_en;
+    adapt_o.next_en = canc_run && cfg_i.next_en;
+    adapt_o.canc_quiet = ctrl_i.mode == ModeQuiet;
+    adapt_o.canc_shift = CancShiftWidth'(canc_step) +
+        CancShiftWidth'(strobe_shift(ctrl_i.rate, ApBuild));
+    adapt_o.ffe_en = ffe_run && cfg_i.ffe_en;
+    adapt_o.ffe_shift = ffe_step;
+    adapt_o.ffe_init = ffe_init_q;
+    adapt_o.dfe_en = cfg_i.dfe_en;
+    // Updates stop from the start cycle on, so every exported word sees
+    // the taps of that cycle.
+    adapt_o.dfe_upd = dfe_run && cfg_i.dfe_en && !freeze_q;
+    adapt_o.dfe_shift = cfg_i.dfe_shift;
+    adapt_o.dfe_init = dfe_init_q;
+  end
+
+  // loop and conditioning fields belong to other units
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.agc_en, cfg_i.dc_en, cfg_i.blw_en, cfg_i.tim_en, cfg_i.agc_shift,
+                        cfg_i.dc_shift, cfg_i.blw_shift, cfg_i.agc_target, cfg_i.imp_thresh,
+                        cfg_i.imp_hold, cfg_i.tim_kp_shift, cfg_i.tim_ki_shift,
+                        cfg_i.tim_ko_shift, cfg_i.tim_limit, cfg_i.mse_target, cfg_i.ffe_init};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `DK_ASSERT(a_phase_on_strobe_or_flush, (phase_q != $past(phase_q)) |-> $past
+                                         (ctrl_i.strobe || ctrl_i.flush), clk_i, rst_ni)
+  `DK_ASSERT(a_timer_on_strobe_or_flush, (timer_q != $past(timer_q)) |-> $past
+                                         (ctrl_i.strobe || ctrl_i.flush), clk_i, rst_ni)
+  `DK_ASSERT(a_phase_legal, phase_q <= PhaseDtrk, clk_i, rst_ni)
+  `DK_ASSERT(a_off_only_in_off, (phase_q == PhaseOff) |-> (ctrl_i.mode == ModeOff), clk_i, rst_ni)
+  `DK_ASSERT(a_start_in_tadp, export_start |-> (phase_q == PhaseTadp) && (mode_i == ModeTrain),
+             clk_i, rst_ni)
+  `DK_ASSERT(a_no_update_frozen, freeze_q |-> !adapt_o.dfe_upd, clk_i, rst_ni)
+  `DK_ASSERT(a_init_single_cycle, adapt_o.ffe_init |=> !adapt_o.ffe_init, clk_i, rst_ni)
+  `DK_ASSERT(
+      a_no_holds_unscheduled,
+      !cfg_i.sched_en |-> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),
+      clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_adapt_known, adapt_o, clk_i, rst_ni)
+
+endmodule
