@@ -98,6 +98,7 @@ void Model::State::reset() {
   std::memset(ffe_filt, 0, sizeof(ffe_filt));
   std::memset(ffe_line, 0, sizeof(ffe_line));
   ffe_pos = 0;
+  adapt_reset();
 
   phase_common = 0;
   integrator   = 0;
@@ -157,6 +158,7 @@ void Model::State::reset() {
   pslverr = false;
 
   std::memset(&events, 0, sizeof(events));
+  super_reset();
 }
 
 // ============================================================================
@@ -177,6 +179,11 @@ PortsOut Model::State::outputs() const {
     }
     out.phase[p] = phase_word(p);
   }
+  out.ex_valid     = super.ex_valid;
+  out.ex_pair      = uint8_t(super.ex_index / 48);
+  out.ex_tap       = uint8_t(super.ex_index % 48 + 1);
+  out.ex_coef      = super.ex_coef;
+  out.ex_last      = super.ex_index == kExportWords - 1;
   out.full_retrain = full_retrain;
   out.irq          = irq;
   out.prdata       = prdata;
@@ -205,6 +212,7 @@ void Model::State::step(const PortsIn& in) {
     events.rate_refused = tx_events.rate_refused;
   }
   tx_events = TxEvents();
+  super_begin(in);
 
   // Reads use the state at the start of the cycle. Writes then land in this
   // order: loop updates, history, load stream, bus write, register write.
@@ -230,7 +238,8 @@ void Model::State::step(const PortsIn& in) {
     }
   }
 
-  // end of cycle: bus write, commit, register write, counters
+  // end of cycle: schedule, bus write, commit, register write, counters
+  super_end(in, strobe);
   bus_apply();
   if (strobe && commit_pending) commit_strobe();
   if (apb_apply) reg_write(apb_offset, apb_wdata, apb_strb);
@@ -295,6 +304,7 @@ void Model::State::flush_clear() {
   }
   std::memset(ffe_line, 0, sizeof(ffe_line));
   ffe_pos = 0;
+  adapt_flush();
 }
 
 // ============================================================================

@@ -43,6 +43,7 @@ bool Model::State::bus_mapped(uint32_t addr) const {
   if (local < 0x1C0 + kFfeTaps) return true;
   if (local >= 0x201 && local <= 0x230) return true;
   if (local >= 0x240 && local <= 0x242) return true;
+  if (local >= 0x301 && local <= 0x330) return true;
   return local == 0x250;
 }
 
@@ -60,6 +61,7 @@ uint32_t Model::State::bus_read(uint32_t addr) const {
   if (local == 0x240) return uint32_t(gain_state[pair]);
   if (local == 0x241) return uint32_t(dc_state[pair]);
   if (local == 0x242) return uint32_t(blw_state[pair]);
+  if (local >= 0x301) return uint32_t(dfe_word[pair][local - 0x301]);
   return uint32_t(offset[pair]);
 }
 
@@ -95,6 +97,8 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
     dc_state[pair] = wrap_s(data, 24);
   } else if (local == 0x242) {
     blw_state[pair] = wrap_s(data, 24);
+  } else if (local >= 0x301) {
+    dfe_word[pair][local - 0x301] = int32_t(wrap_s(data, 24));
   } else {
     offset[pair] = wrap_s(data, 32);
   }
@@ -132,11 +136,12 @@ uint32_t Model::State::snr_margin(int pair) const {
 }
 
 bool Model::State::reg_mapped(uint32_t offset) const {
-  if (offset <= kRegMseTarget) return true;
-  if (offset >= kRegCoefAddr && offset <= kRegIrqEnable) return true;
+  if (offset <= kRegFfeStep) return true;
+  if (offset >= kRegCoefAddr && offset <= kRegFfeStepLive) return true;
   if (offset >= kRegUnderrunCnt && offset <= kRegTimSatCnt) return true;
+  if (offset >= kRegSchedHold && offset <= kRegExportLimCnt) return true;
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
-    return ((offset - kRegPairBase) % kRegPairStride) <= 0x2C;
+    return ((offset - kRegPairBase) % kRegPairStride) <= 0x30;
   }
   return false;
 }
@@ -149,11 +154,17 @@ bool Model::State::reg_read_only(uint32_t offset) const {
     case kRegLoopStepLive:
     case kRegTimStepLive:
     case kRegCoefRdata:
+    case kRegCancStepLive:
+    case kRegFfeStepLive:
+    case kRegSuperStatus:
       return true;
     default:
       break;
   }
-  if (offset >= kRegPairBase) return ((offset - kRegPairBase) % kRegPairStride) >= 0x24;
+  if (offset >= kRegPairBase) {
+    const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
+    return local >= 0x24 && local <= 0x2C;
+  }
   return false;
 }
 
@@ -185,6 +196,18 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     case kRegUnderrunCnt:  return underrun_cnt;
     case kRegLoadErrCnt:   return load_err_cnt;
     case kRegTimSatCnt:    return tim_sat_cnt;
+    case kRegAdaptCtrl:    return adapt_ctrl;
+    case kRegCancStep:     return canc_step;
+    case kRegFfeStep:      return ffe_step;
+    case kRegCancStepLive: return canc_step_live;
+    case kRegFfeStepLive:  return ffe_step_live;
+    case kRegSchedHold:    return sched_hold;
+    case kRegSchedSettle:  return sched_settle;
+    case kRegFfeInit:      return ffe_init;
+    case kRegExportMse:    return export_mse;
+    case kRegExportDwell:  return export_dwell;
+    case kRegSuperStatus:  return super_status();
+    case kRegExportLimCnt: return export_limit_cnt;
     default:               break;
   }
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
@@ -194,6 +217,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     if (local == 0x24) return mse_acc[pair] >> 8;
     if (local == 0x28) return snr_margin(pair);
     if (local == 0x2C) return phase_word(pair);
+    if (local == 0x30) return pair_cnt[pair][kCntSatDfe];
   }
   return 0;
 }
@@ -223,12 +247,22 @@ void Model::State::reg_write(uint32_t offset, uint32_t wdata, uint8_t strb) {
     case kRegUnderrunCnt: if (strobe0) underrun_cnt = 0; return;
     case kRegLoadErrCnt:  if (strobe0) load_err_cnt = 0; return;
     case kRegTimSatCnt:   if (strobe0) tim_sat_cnt = 0; return;
+    case kRegAdaptCtrl:   adapt_ctrl   = merge(adapt_ctrl, wdata, strb, kMaskAdaptCtrl);  return;
+    case kRegCancStep:    canc_step    = merge(canc_step, wdata, strb, kMaskStepFields);  return;
+    case kRegFfeStep:     ffe_step     = merge(ffe_step, wdata, strb, kMaskStepFields);   return;
+    case kRegSchedHold:   sched_hold   = merge(sched_hold, wdata, strb, 0xFFFFFFFFu);     return;
+    case kRegSchedSettle: sched_settle = merge(sched_settle, wdata, strb, 0xFFFFFFFFu);   return;
+    case kRegFfeInit:     ffe_init     = merge(ffe_init, wdata, strb, kMaskFfeInit);      return;
+    case kRegExportMse:   export_mse   = merge(export_mse, wdata, strb, kMaskMseTarget);  return;
+    case kRegExportDwell: export_dwell = merge(export_dwell, wdata, strb, 0x0000FFFFu);   return;
+    case kRegExportLimCnt: if (strobe0) export_limit_cnt = 0; return;
     default: break;
   }
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
     const int      pair  = int((offset - kRegPairBase) / kRegPairStride);
     const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
     if (local < 0x24 && strobe0) pair_cnt[pair][local / 4] = 0;
+    if (local == 0x30 && strobe0) pair_cnt[pair][kCntSatDfe] = 0;
   }
 }
 
@@ -256,6 +290,17 @@ bool Model::State::apb_cycle(const PortsIn& in) {
   pready  = false;
   prdata  = 0;
   pslverr = false;
+
+  // an access phase whose setup cycle was not seen out of reset
+  if (!apb_busy && access) {
+    apb_busy        = true;
+    apb_write       = false;
+    apb_err         = true;
+    apb_read_issued = false;
+    pready          = true;
+    pslverr         = true;
+    return false;
+  }
 
   if (!apb_busy && setup) {
     apb_busy        = true;
@@ -308,6 +353,8 @@ bool Model::State::apb_cycle(const PortsIn& in) {
 void Model::State::commit_strobe() {
   loop_step_live = loop_step;
   tim_step_live  = tim_step;
+  canc_step_live = canc_step;
+  ffe_step_live  = ffe_step;
   if (coef_armed) {
     bus_write_valid = true;
     bus_write_cycle = cycle + 1;
@@ -333,6 +380,7 @@ void Model::State::count_events() {
   if (events.underrun)   underrun_cnt = count_up(underrun_cnt);
   if (events.load_error) load_err_cnt = count_up(load_err_cnt);
   if (events.tim_sat)    tim_sat_cnt  = count_up(tim_sat_cnt);
+  if (events.export_limit) export_limit_cnt = count_up(export_limit_cnt);
 
   if (events.pair[kCntAdcMiss])    status |= kIrqAdcMissing;
   if (events.pair[kCntAdcOff])     status |= kIrqAdcOffstrobe;
@@ -342,9 +390,11 @@ void Model::State::count_events() {
   if (events.rate_refused)         status |= kIrqRateRefused;
   if (events.pair[kCntTimingLoss]) status |= kIrqTimingLoss;
   if (events.pair[kCntSatCond] || events.pair[kCntSatEcho] || events.pair[kCntSatNext] ||
-      events.pair[kCntSatFfe] || events.tim_sat) {
+      events.pair[kCntSatFfe] || events.pair[kCntSatDfe] || events.tim_sat) {
     status |= kIrqSaturation;
   }
+  if (events.export_done)  status |= kIrqExportDone;
+  if (events.export_abort) status |= kIrqExportAbort;
   irq_status |= status;
 }
 

@@ -12,17 +12,6 @@ constexpr int64_t kAvgWeight[kPairs + 1] = {0, 256, 128, 85, 64};
 
 bool training_or_data(int mode) { return mode == kModeTrain || mode == kModeData; }
 
-int history_offset(int rate) {
-  switch (rate) {
-    case kRate10G: return 10;
-    case kRate5G:  return 2;
-    default:       return 0;
-  }
-}
-
-// aggressor j of victim pair p, in increasing pair order
-int aggressor(int victim, int j) { return j < victim ? j : j + 1; }
-
 int64_t unwrapped_code(int64_t common, int64_t offset) { return floor_shift(common + offset, 12); }
 
 }  // namespace
@@ -38,6 +27,7 @@ void Model::State::receive_capture(const PortsIn& in) {
   std::memset(&v, 0, sizeof(v));
   v.cycle = cycle;
   v.mode  = in.mode & 3;
+  v.seq   = adapt_path.next_seq++;
 
   const int thresh = imp_thresh();
   for (int p = 0; p < kPairs; ++p) {
@@ -72,10 +62,12 @@ void Model::State::receive_stages(const PortsIn& in) {
   std::memset(rx_soft, 0, sizeof(rx_soft));
   std::memset(rx_dec, 0, sizeof(rx_dec));
 
-  while (rx_count > 0 && cycle - rx[rx_head].cycle > kAgeTimReport) {
+  while (rx_count > 0 && cycle - rx[rx_head].cycle > kAgeLast) {
     rx_head = (rx_head + 1) % kRxSlots;
     --rx_count;
   }
+
+  adapt_report();
 
   for (int i = rx_count - 1; i >= 0; --i) {
     RxVector& v = rx[(rx_head + i) % kRxSlots];
@@ -85,13 +77,35 @@ void Model::State::receive_stages(const PortsIn& in) {
       case kAgeDc:        stage_dc(v);                  break;
       case kAgeBlwRead:   stage_blw_read(v);            break;
       case kAgeFfeRead:   stage_ffe(v);                 break;
-      case kAgeOutput:    stage_output(v);              break;
+      case kAgeDfeRead:   stage_dfe_read(v);            break;
+      case kAgeSlicer:    stage_slicer(v);              break;
+      case kAgeDfeWrite:  stage_dfe_update(v);          break;
+      case kAgeOutput:
+        stage_output(v);
+        stage_blw_form(v);
+        break;
       case kAgeReport:    stage_report(v);              break;
-      case kAgeTimWrite:  stage_timing(v, in.master);   break;
-      case kAgeTimReport: stage_timing_report(v);       break;
+      case kAgeAdjRead:   stage_adjoint(v);             break;
+      case kAgeTimWrite:   // and the FFE update
+        stage_timing(v, in.master);
+        stage_ffe_update(v);
+        break;
+      case kAgeTimReport:  // and the adjoint error arrival
+        stage_timing_report(v);
+        stage_adjoint_arrival(v);
+        break;
+      case kAgeAdjReport:
+        for (int p = 0; p < kPairs; ++p) {
+          if ((v.ef_clamp >> p) & 1u) events.pair[kCntSatFfe] |= uint8_t(1u << p);
+        }
+        break;
       default: break;
     }
   }
+
+  // coefficient writes after every read of the cycle
+  canceller_updates();
+  equalizer_init();
 
   while (off_count > 0 && cycle - off[off_head].cycle >= kEventDelayOff) {
     if (cycle - off[off_head].cycle == kEventDelayOff) events.pair[kCntAdcOff] |= off[off_head].mask;
@@ -115,6 +129,7 @@ int64_t Model::State::replica_sum(const int32_t* filt, int taps, int source, int
 }
 
 void Model::State::stage_gain_read(RxVector& v) {
+  v.hist_ref = hist_pos;
   for (int p = 0; p < kPairs; ++p) {
     const int64_t gain = gain_state[p] >> 8;
     for (int l = 0; l < lanes; ++l) {
@@ -137,7 +152,7 @@ void Model::State::stage_gain_read(RxVector& v) {
 }
 
 void Model::State::stage_gain_write(RxVector& v) {
-  if (!agc_en()) return;
+  if (!agc_en() || super.adapt.agc_hold) return;
   for (int p = 0; p < kPairs; ++p) {
     if (v.flagged[p]) continue;
     int64_t diff = 0;
@@ -165,7 +180,7 @@ void Model::State::stage_dc(RxVector& v) {
       if (hit) v.sat_cond[p] = true;
       sum += v.z[p][l];
     }
-    if (dc_en() && !v.flagged[p]) {
+    if (dc_en() && !super.adapt.dc_hold && !v.flagged[p]) {
       bool hit = false;
       dc_state[p] = sat_s(dc_state[p] + sum, 24, hit);
       if (hit) v.sat_cond[p] = true;
@@ -192,10 +207,17 @@ void Model::State::stage_blw_read(RxVector& v) {
 // ----------------------------------------------------------------------------
 
 void Model::State::stage_ffe(RxVector& v) {
-  const bool data = v.mode == kModeData;
+  VecRecord& rec = record(v.seq);
+  rec.mode     = v.mode;
+  rec.hist_ref = v.hist_ref;
+  for (int p = 0; p < kPairs; ++p) rec.flagged[p] = v.flagged[p];
+
   for (int l = 0; l < lanes; ++l) {
     ffe_pos = (ffe_pos + 1) & (kFfeLineSize - 1);
-    for (int p = 0; p < kPairs; ++p) ffe_line[p][ffe_pos] = v.canc[p][l];
+    for (int p = 0; p < kPairs; ++p) {
+      ffe_line[p][ffe_pos] = v.canc[p][l];
+      rec.canc[p][l]       = v.canc[p][l];
+    }
 
     for (int p = 0; p < kPairs; ++p) {
       int64_t sum = 0;
@@ -208,34 +230,20 @@ void Model::State::stage_ffe(RxVector& v) {
       const int64_t yu = sat_s(yr, 18, yu_hit);
       if (yu_hit) v.sat_ffe[p] = true;
 
-      int64_t q;
-      if (data) {
-        q = wrap_s(yr, 12);
-      } else {
-        bool q_hit = false;
-        q = sat_s(yr, 12, q_hit);
-        if (q_hit && v.mode != kModeOff) v.sat_ffe[p] = true;
-      }
+      v.yr[p][l] = int32_t(wrap_s(yr, 32));
+      v.yu[p][l] = int32_t(yu);
+    }
+  }
 
-      int64_t d;
-      int64_t du;
-      uint8_t idx;
-      if (data) {
-        d   = 2 * floor_shift(q, 8) + 1;
-        idx = uint8_t(((q >> 8) & 0xF) ^ 0x8);
-        du  = 2 * floor_shift(yu, 8) + 1;
-      } else {
-        d   = q >= 0 ? 9 : -9;
-        idx = q >= 0 ? 1 : 0;
-        du  = d;
-      }
-
-      v.q[p][l]     = int32_t(q);
-      v.yu[p][l]    = int32_t(yu);
-      v.idx[p][l]   = idx;
-      v.err[p][l]   = int32_t(q - 128 * d);
-      v.du[p][l]    = int32_t(du);
-      v.tim_y[p][l] = int32_t(data ? yu : q);
+  // QUIET error source of the cancellers
+  if (v.mode == kModeQuiet && adapt_path.canc_count < kCancSlots) {
+    CancError& e = adapt_path.canc[adapt_path.canc_count++];
+    e.arrival  = cycle;
+    e.quiet    = true;
+    e.hist_ref = v.hist_ref;
+    for (int p = 0; p < kPairs; ++p) {
+      e.flagged[p] = v.flagged[p];
+      for (int l = 0; l < kMaxLanes; ++l) e.ec[p][l] = l < lanes ? v.canc[p][l] : 0;
     }
   }
 }
@@ -254,19 +262,30 @@ void Model::State::stage_output(const RxVector& v) {
 // Port cycle: loops, statistics, events, timing detector
 // ----------------------------------------------------------------------------
 
+// The BLW step is formed a cycle before the write, so a bus write landing in
+// between is kept and one landing with the write wins.
+void Model::State::stage_blw_form(RxVector& v) {
+  const bool run = blw_en() && !super.adapt.blw_hold && training_or_data(v.mode);
+  for (int p = 0; p < kPairs; ++p) {
+    v.blw_update[p] = run && !v.flagged[p];
+    int64_t sum = 0;
+    for (int l = 0; l < lanes; ++l) sum += v.err[p][l];
+    v.blw_step[p] = floor_shift(sum * 64, blw_shift());
+  }
+}
+
 void Model::State::stage_report(RxVector& v) {
   const bool adapt = training_or_data(v.mode);
   for (int p = 0; p < kPairs; ++p) {
     const uint8_t bit = uint8_t(1u << p);
 
+    if (v.blw_update[p]) {
+      bool hit = false;
+      blw_state[p] = sat_s(blw_state[p] + v.blw_step[p], 24, hit);
+      if (hit) v.sat_cond[p] = true;
+    }
+
     if (adapt && !v.flagged[p]) {
-      if (blw_en()) {
-        int64_t sum = 0;
-        for (int l = 0; l < lanes; ++l) sum += v.err[p][l];
-        bool hit = false;
-        blw_state[p] = sat_s(blw_state[p] + floor_shift(sum * 64, blw_shift()), 24, hit);
-        if (hit) v.sat_cond[p] = true;
-      }
       int64_t acc = mse_acc[p];
       for (int l = 0; l < lanes; ++l) {
         int64_t e = v.err[p][l];
@@ -284,6 +303,7 @@ void Model::State::stage_report(RxVector& v) {
     if (v.sat_echo[p])      events.pair[kCntSatEcho] |= bit;
     if (v.sat_next[p])      events.pair[kCntSatNext] |= bit;
     if (v.sat_ffe[p])       events.pair[kCntSatFfe]  |= bit;
+    if (v.sat_dfe[p])       events.pair[kCntSatDfe]  |= bit;
 
     // Mueller-Muller detector, lane 0 against the last symbol of the previous vector
     int64_t zp = 0;
@@ -309,7 +329,7 @@ void Model::State::stage_report(RxVector& v) {
 // ============================================================================
 
 void Model::State::stage_timing(RxVector& v, bool master) {
-  if (!tim_en() || !training_or_data(v.mode)) return;
+  if (!tim_en() || super.adapt.tim_hold || !training_or_data(v.mode)) return;
 
   int     unfrozen = 0;
   int64_t sum      = 0;

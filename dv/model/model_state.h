@@ -60,6 +60,18 @@ inline int64_t sat_u(int64_t value, int width, bool& hit) {
 enum Mode { kModeOff = 0, kModeQuiet = 1, kModeTrain = 2, kModeData = 3 };
 enum Rate { kRate10G = 0, kRate5G = 1, kRate2G5 = 2, kRateNone = 3 };
 
+// history position of tap 0 for the last lane of a vector
+inline int history_offset(int rate) {
+  switch (rate) {
+    case kRate10G: return 10;
+    case kRate5G:  return 2;
+    default:       return 0;
+  }
+}
+
+// aggressor j of victim pair p, in increasing pair order
+inline int aggressor(int victim, int j) { return j < victim ? j : j + 1; }
+
 constexpr int kFfeTaps      = 24;
 constexpr int kAggressors   = 3;
 constexpr int kHistSize     = 512;   // power of two, above the deepest read
@@ -76,8 +88,20 @@ constexpr int kAgeBlwRead    = 5;
 constexpr int kAgeFfeRead    = 9;
 constexpr int kAgeOutput     = 19;   // output register loads at the end
 constexpr int kAgeReport     = 20;
+constexpr int kAgeDfeRead    = 15;
+constexpr int kAgeSlicer     = 16;
+constexpr int kAgeDfeWrite   = 18;
+constexpr int kAgeAdjRead    = 21;
 constexpr int kAgeTimWrite   = 23;
 constexpr int kAgeTimReport  = 24;
+constexpr int kAgeAdjReport  = 25;
+constexpr int kAgeLast       = 25;
+
+// adaptation windows and histories
+constexpr int kFfeCursor     = 6;
+constexpr int kDfeTaps       = 48;
+constexpr int kRecSlots      = 64;   // power of two, above the deepest window
+constexpr int kCancSlots     = 8;    // error vectors waiting for the cancellers
 
 constexpr int kThpLatency    = 4;
 constexpr int kReadyDelay    = 64;
@@ -97,15 +121,27 @@ constexpr uint32_t kRegAgcTarget    = 0x024;
 constexpr uint32_t kRegImpCfg       = 0x028;
 constexpr uint32_t kRegTimLimit     = 0x02C;
 constexpr uint32_t kRegMseTarget    = 0x030;
+constexpr uint32_t kRegAdaptCtrl    = 0x034;
+constexpr uint32_t kRegCancStep     = 0x038;
+constexpr uint32_t kRegFfeStep      = 0x03C;
 constexpr uint32_t kRegCoefAddr     = 0x040;
 constexpr uint32_t kRegCoefWdata    = 0x044;
 constexpr uint32_t kRegCoefRdata    = 0x048;
 constexpr uint32_t kRegCoefCmd      = 0x04C;
 constexpr uint32_t kRegIrqStatus    = 0x050;
 constexpr uint32_t kRegIrqEnable    = 0x054;
+constexpr uint32_t kRegCancStepLive = 0x058;
+constexpr uint32_t kRegFfeStepLive  = 0x05C;
 constexpr uint32_t kRegUnderrunCnt  = 0x060;
 constexpr uint32_t kRegLoadErrCnt   = 0x064;
 constexpr uint32_t kRegTimSatCnt    = 0x068;
+constexpr uint32_t kRegSchedHold    = 0x070;
+constexpr uint32_t kRegSchedSettle  = 0x074;
+constexpr uint32_t kRegFfeInit      = 0x078;
+constexpr uint32_t kRegExportMse    = 0x07C;
+constexpr uint32_t kRegExportDwell  = 0x080;
+constexpr uint32_t kRegSuperStatus  = 0x084;
+constexpr uint32_t kRegExportLimCnt = 0x088;
 constexpr uint32_t kRegPairBase     = 0x100;
 constexpr uint32_t kRegPairStride   = 0x040;
 
@@ -116,6 +152,13 @@ constexpr uint32_t kAgcTargetReset  = 0x00000640u;
 constexpr uint32_t kImpCfgReset     = 0x00400000u;
 constexpr uint32_t kTimLimitReset   = 0x00000002u;
 constexpr uint32_t kMseTargetReset  = 0x00000D9Au;
+constexpr uint32_t kCancStepReset   = 0x000A0A07u;
+constexpr uint32_t kFfeStepReset    = 0x00060B08u;
+constexpr uint32_t kSchedHoldReset  = 0x08000040u;
+constexpr uint32_t kSchedSetReset   = 0x04000400u;
+constexpr uint32_t kFfeInitReset    = 0x00004000u;
+constexpr uint32_t kExportMseReset  = 0x00000400u;
+constexpr uint32_t kExportDwlReset  = 0x00000100u;
 
 // implemented bits of the writable registers
 constexpr uint32_t kMaskCtrl        = 0x0000000Fu;
@@ -126,7 +169,10 @@ constexpr uint32_t kMaskImpCfg      = 0xFFFF03FFu;
 constexpr uint32_t kMaskTimLimit    = 0x00000007u;
 constexpr uint32_t kMaskMseTarget   = 0x00FFFFFFu;
 constexpr uint32_t kMaskCoefAddr    = 0x80001FFFu;
-constexpr uint32_t kMaskIrq         = 0x000000FFu;
+constexpr uint32_t kMaskIrq         = 0x000003FFu;
+constexpr uint32_t kMaskAdaptCtrl   = 0x0000010Fu;
+constexpr uint32_t kMaskStepFields  = 0x001F1F1Fu;
+constexpr uint32_t kMaskFfeInit     = 0x000FFFFFu;
 
 // interrupt status bits
 constexpr uint32_t kIrqAdcMissing   = 1u << 0;
@@ -137,11 +183,13 @@ constexpr uint32_t kIrqIncomplete   = 1u << 4;
 constexpr uint32_t kIrqRateRefused  = 1u << 5;
 constexpr uint32_t kIrqTimingLoss   = 1u << 6;
 constexpr uint32_t kIrqSaturation   = 1u << 7;
+constexpr uint32_t kIrqExportDone   = 1u << 8;
+constexpr uint32_t kIrqExportAbort  = 1u << 9;
 
 // per-pair counters, in register order
 enum PairCounter {
   kCntSatCond = 0, kCntSatEcho, kCntSatNext, kCntSatFfe, kCntClip,
-  kCntImpulse, kCntAdcMiss, kCntAdcOff, kCntTimingLoss, kPairCounters
+  kCntImpulse, kCntAdcMiss, kCntAdcOff, kCntTimingLoss, kCntSatDfe, kPairCounters
 };
 
 // ============================================================================
@@ -156,6 +204,9 @@ struct Events {
   bool    incomplete;
   bool    rate_refused;
   bool    tim_sat;
+  bool    export_done;
+  bool    export_abort;
+  bool    export_limit;
 };
 
 struct TxEvents {
@@ -189,11 +240,26 @@ struct RxVector {
   bool sat_echo[kPairs];
   bool sat_next[kPairs];
   bool sat_ffe[kPairs];
+  bool sat_dfe[kPairs];
 
   int64_t zp[kPairs];
   bool    frozen[kPairs];
   bool    tim_loss[kPairs];
   bool    tim_sat;
+
+  bool    blw_update[kPairs];
+  int64_t blw_step[kPairs];
+
+  // adaptation
+  int64_t seq;                          // vectors since the last reset or flush
+  int     hist_ref;                     // history position at the replica read
+  int32_t yr[kPairs][kMaxLanes];
+  int32_t dfe_filt[kPairs][kDfeTaps];
+  bool    ef_valid;
+  bool    ef_flagged[kPairs];
+  int     ef_hist_ref;
+  int32_t ef[kPairs][kMaxLanes];
+  uint8_t ef_clamp;                     // bit per pair
 };
 
 struct TxVector {
@@ -205,6 +271,104 @@ struct TxVector {
 struct OffEvent {
   int64_t cycle;
   uint8_t mask;
+};
+
+// ============================================================================
+// Adaptive data path
+// ============================================================================
+
+// per-vector values kept for the adaptation windows, by sequence number
+struct VecRecord {
+  int     mode;
+  int     hist_ref;
+  bool    flagged[kPairs];
+  int32_t canc[kPairs][kMaxLanes];
+  int32_t err[kPairs][kMaxLanes];
+  int8_t  sign[kPairs][kMaxLanes];      // DFE decision history s[m]
+};
+
+// error vector on its way to the cancellers
+struct CancError {
+  int64_t arrival;
+  bool    quiet;
+  int     hist_ref;
+  bool    flagged[kPairs];
+  int32_t ec[kPairs][kMaxLanes];
+};
+
+struct DataAdapt {
+  VecRecord rec[kRecSlots];
+  int64_t   next_seq;
+  CancError canc[kCancSlots];
+  int       canc_count;
+
+  // update saturations reported in the next cycle, bit per pair
+  uint8_t   sat_echo;
+  uint8_t   sat_next;
+  uint8_t   sat_ffe;
+  uint8_t   sat_dfe;
+};
+
+// ============================================================================
+// Supervisor and export
+// ============================================================================
+
+enum Phase {
+  kPhaseOff = 0, kPhaseHold, kPhaseQset, kPhaseQcan, kPhaseTset, kPhaseTadp, kPhaseDtrk
+};
+
+constexpr int kExportWords = kPairs * 48;
+
+// controls to the data path, valid for the whole cycle
+struct Adapt {
+  bool agc_hold;
+  bool dc_hold;
+  bool blw_hold;
+  bool tim_hold;
+  bool echo_en;
+  bool next_en;
+  bool canc_quiet;
+  int  canc_shift;
+  bool ffe_en;
+  int  ffe_shift;
+  bool ffe_init;
+  bool dfe_en;
+  bool dfe_upd;
+  int  dfe_shift;
+  bool dfe_init;
+};
+
+struct Super {
+  Adapt adapt;
+
+  // schedule registers
+  int      phase;
+  uint32_t timer;
+  int      anneal;          // FFE shift A
+  uint32_t dwell;
+  bool     exported;        // an export started in this TADP phase
+  bool     dfe_drop;        // from the export start until a strobe leaves TRAIN
+  bool     ffe_init_q;
+  bool     dfe_init_q;
+  bool     trigger;         // trigger holds in this strobe cycle
+  bool     starting;        // export starts in this cycle
+
+  // export engine
+  bool     ex_valid;
+  int      ex_index;
+  int16_t  ex_coef;
+  bool     ex_limited;      // current word was limited
+  bool     ex_fresh;        // current word appeared in this cycle
+  int16_t  next_coef;       // word sampled in this cycle for the next cycle
+  bool     next_limited;
+  bool     status_done;
+  bool     status_aborted;
+  bool     status_limited;
+
+  // events reported in the next cycle
+  bool     done_event;
+  bool     abort_event;
+  bool     limit_event;
 };
 
 // ============================================================================
@@ -268,6 +432,12 @@ struct Model::State {
   int32_t ffe_line[kPairs][kFfeLineSize];
   int     ffe_pos;
 
+  // decision-feedback taps Bd[k] at index k - 1
+  int32_t dfe_word[kPairs][48];
+
+  // adaptation histories
+  DataAdapt adapt_path;
+
   // slicer statistics
   uint32_t mse_acc[kPairs];
 
@@ -297,6 +467,17 @@ struct Model::State {
   uint32_t imp_cfg;
   uint32_t tim_limit;
   uint32_t mse_target;
+  uint32_t adapt_ctrl;
+  uint32_t canc_step;
+  uint32_t canc_step_live;
+  uint32_t ffe_step;
+  uint32_t ffe_step_live;
+  uint32_t sched_hold;
+  uint32_t sched_settle;
+  uint32_t ffe_init;
+  uint32_t export_mse;
+  uint32_t export_dwell;
+  uint16_t export_limit_cnt;
   uint32_t coef_addr;
   uint32_t coef_wdata;
   uint32_t coef_rdata;
@@ -340,6 +521,9 @@ struct Model::State {
   uint32_t prdata;
   bool     pslverr;
 
+  // supervisor and export
+  Super super;
+
   // scratch
   Events events;
 
@@ -367,10 +551,27 @@ struct Model::State {
   void stage_blw_read(RxVector& v);
   void stage_ffe(RxVector& v);
   void stage_output(const RxVector& v);
+  void stage_blw_form(RxVector& v);
   void stage_report(RxVector& v);
   void stage_timing(RxVector& v, bool master);
   void stage_timing_report(const RxVector& v);
   int64_t replica_sum(const int32_t* filt, int taps, int source, int lane) const;
+
+  // adaptation
+  void adapt_reset();
+  void adapt_flush();
+  void adapt_report();
+  void stage_dfe_read(RxVector& v);
+  void stage_slicer(RxVector& v);
+  void stage_dfe_update(const RxVector& v);
+  void stage_adjoint(RxVector& v);
+  void stage_adjoint_arrival(const RxVector& v);
+  void stage_ffe_update(const RxVector& v);
+  void canceller_updates();
+  void equalizer_init();
+  VecRecord&       record(int64_t seq) { return adapt_path.rec[seq & (kRecSlots - 1)]; }
+  const VecRecord& record(int64_t seq) const { return adapt_path.rec[seq & (kRecSlots - 1)]; }
+  bool window_flagged(int pair, int64_t last, int count) const;
 
   // registers and coefficient bus
   bool     bus_mapped(uint32_t addr) const;
@@ -388,6 +589,28 @@ struct Model::State {
   uint32_t build_word() const;
   uint32_t snr_margin(int pair) const;
   uint16_t phase_word(int pair) const;
+
+  // supervisor and export
+  void     super_reset();
+  void     super_begin(const PortsIn& in);
+  void     super_end(const PortsIn& in, bool strobe);
+  void     super_flush();
+  Adapt    super_controls() const;
+  bool     export_condition() const;
+  void     export_sample(int index);
+  uint32_t super_status() const;
+  int32_t  ffe_init_value() const { return int32_t(wrap_s(ffe_init, 20)); }
+  bool     sched_en() const { return (adapt_ctrl >> 8) & 1u; }
+  bool     echo_adapt_en() const { return adapt_ctrl & 1u; }
+  bool     next_adapt_en() const { return (adapt_ctrl >> 1) & 1u; }
+  bool     ffe_adapt_en() const { return (adapt_ctrl >> 2) & 1u; }
+  bool     dfe_adapt_en() const { return (adapt_ctrl >> 3) & 1u; }
+  int      canc_q_shift() const { return canc_step_live & 0x1F; }
+  int      canc_t_shift() const { return (canc_step_live >> 8) & 0x1F; }
+  int      canc_d_shift() const { return (canc_step_live >> 16) & 0x1F; }
+  int      ffe_start() const { return ffe_step_live & 0x1F; }
+  int      ffe_floor() const { return (ffe_step_live >> 8) & 0x1F; }
+  int      dfe_shift() const { return (ffe_step_live >> 16) & 0x1F; }
 
   // live configuration
   bool agc_en() const { return ctrl & 1u; }

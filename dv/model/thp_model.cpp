@@ -68,34 +68,40 @@ ThpSet thp_zero_set() {
 // ----------------------------------------------------------------------------
 
 void ThpPrecoder::clear() {
-  std::memset(x_, 0, sizeof(x_));
+  std::memset(xf_, 0, sizeof(xf_));
   std::memset(e_, 0, sizeof(e_));
   std::memset(&last_, 0, sizeof(last_));
 }
 
 int16_t ThpPrecoder::step(int level, const ThpSet& set) {
-  int64_t u = int64_t(level) * (int64_t(1) << 18);
-  u -= (int64_t(set.b[1]) * e_[1]) * 32;
-  u += (int64_t(set.n2) * e_[2]) * 32;
-  for (int k = 2; k <= kLookTaps; ++k) u -= int64_t(set.c[k]) * x_[k];
-  u = wrap(u, 27);
+  int64_t u = int64_t(level) * (int64_t(1) << 24);
+  u -= (int64_t(set.b[1]) * e_[1]) * 2048;
+  u += (int64_t(set.n2) * e_[2]) * 2048;
+  for (int k = 2; k <= kLookTaps; ++k) u -= int64_t(set.c[k]) * xf_[k];
+  u = wrap(u, 33);
 
-  const int64_t r = wrap(shift_floor(u + 4096, 13), 14);
+  // DAC code and fold count
+  const int64_t r = wrap(shift_floor(u + (int64_t(1) << 18), 19), 14);
   const int64_t r_bits = r & 0x3FFF;
   const int64_t x = wrap(r_bits, 10);
   const int64_t w = wrap(((r_bits >> 10) & 0xF) + ((r_bits >> 9) & 1), 4);
   const int64_t e = int64_t(level) - 32 * w;
 
-  for (int k = kLookTaps; k > 1; --k) x_[k] = x_[k - 1];
-  x_[1] = int32_t(x);
+  // fine value, folded with the fold count of the DAC code
+  const int64_t rf = wrap(shift_floor(u + 4096, 13), 20);
+  const int64_t xf = wrap(wrap(rf - w * 65536, 20), 17);
+
+  for (int k = kLookTaps; k > 1; --k) xf_[k] = xf_[k - 1];
+  xf_[1] = int32_t(xf);
   e_[2] = e_[1];
   e_[1] = int32_t(e);
 
-  last_.u = int32_t(u);
-  last_.r = int32_t(r);
-  last_.w = int32_t(w);
-  last_.e = int32_t(e);
-  last_.x = int16_t(x);
+  last_.u  = u;
+  last_.r  = int32_t(r);
+  last_.w  = int32_t(w);
+  last_.e  = int32_t(e);
+  last_.xf = int32_t(xf);
+  last_.x  = int16_t(x);
   return int16_t(x);
 }
 

@@ -18,10 +18,11 @@ struct ThpSet {
 
 // Internals of the last step, for coverage only
 struct ThpStepInfo {
-  int32_t u;       // pre-fold sum, 27-bit two's complement
+  int64_t u;       // pre-fold sum, 33-bit two's complement, units 2^-24
   int32_t r;       // rounded pre-fold value, 14-bit two's complement
   int32_t w;       // fold count, -8 .. 7
   int32_t e;       // extended symbol
+  int32_t xf;      // fed-back value, 17-bit two's complement, units 2^-11
   int16_t x;       // DAC code
 };
 
@@ -36,7 +37,7 @@ class ThpPrecoder {
   const ThpStepInfo& last() const { return last_; }
 
  private:
-  int32_t x_[51];   // x_[k] = X[n-k], k = 1 .. 50
+  int32_t xf_[51];  // xf_[k] = Xf[n-k], k = 1 .. 50
   int32_t e_[3];    // e_[k] = E[n-k], k = 1 .. 2
   ThpStepInfo last_;
 };

@@ -90,10 +90,16 @@ ThpBound thp_bound(const int16_t taps[48]) {
     sum_d += std::fabs(rounded - exact);
   }
 
+  // The DAC code differs from the fed-back value by at most 1/64 level, and
+  // that difference reaches the partner through B(z) alone.
+  double sum_b = 1.0;
+  for (int k = 1; k <= 48; ++k) sum_b += std::fabs(b[k]);
+  const double dac_term = sum_b / 64.0;
+
   ThpBound bound;
   bound.sum_h = sum_h;
-  bound.stated = sum_h / 64.0;
-  bound.full = sum_h * (1.0 / 64.0 + 16.0 * sum_d);
+  bound.stated = sum_h / 4096.0 + dac_term;
+  bound.full = sum_h * (1.0 / 4096.0 + 16.02 * sum_d) + dac_term;
   bound.valid = decayed;
   return bound;
 }

@@ -39,9 +39,9 @@ class ThpDecoder {
 };
 
 // Rounding bounds of the look-ahead precoder, computed in double from the taps.
-// stated: (1/64) sum|h| with h the impulse response of 1/N(z).
-// full:   sum|h| (1/64 + 16 sum|dk|), dk the rounding error of the look-ahead
-//         coefficients, which the stated bound leaves out.
+// stated: 2^-12 sum|h| + (1 + sum|bk|) / 64, h the impulse response of 1/N(z).
+// full:   sum|h| (2^-12 + 16.02 sum|dk|) + (1 + sum|bk|) / 64, dk the rounding
+//         error of the look-ahead coefficients, which the stated bound leaves out.
 // valid is false when h has not decayed within the summed length (|b1| near 2).
 struct ThpBound {
   double sum_h;

@@ -1,0 +1,313 @@
+// ============================================================================
+// model_super.cpp : dk_dsp model training schedule and export stream
+// ============================================================================
+
+#include "model_state.h"
+
+namespace dk {
+
+namespace {
+
+int log2_period(int period) { return period >= 4 ? 2 : (period >= 2 ? 1 : 0); }
+
+uint32_t at_least_one(uint32_t limit) { return limit == 0 ? 1 : limit; }
+
+}  // namespace
+
+// ============================================================================
+// Reset
+// ============================================================================
+
+void Model::State::super_reset() {
+  adapt_ctrl       = 0;
+  canc_step        = kCancStepReset;
+  canc_step_live   = kCancStepReset;
+  ffe_step         = kFfeStepReset;
+  ffe_step_live    = kFfeStepReset;
+  sched_hold       = kSchedHoldReset;
+  sched_settle     = kSchedSetReset;
+  ffe_init         = kFfeInitReset;
+  export_mse       = kExportMseReset;
+  export_dwell     = kExportDwlReset;
+  export_limit_cnt = 0;
+
+  std::memset(&super, 0, sizeof(super));
+  super.phase = kPhaseOff;
+  super.adapt = super_controls();
+}
+
+// ============================================================================
+// Controls to the data path
+// ============================================================================
+
+Adapt Model::State::super_controls() const {
+  Adapt a;
+  std::memset(&a, 0, sizeof(a));
+
+  bool canc  = false;
+  bool ffe   = false;
+  bool dfe   = false;
+  int  cstep = 0;
+  int  fstep = ffe_floor();
+
+  // the error source follows the mode in every phase
+  a.canc_quiet = mode == kModeQuiet;
+
+  if (sched_en()) {
+    const int phase = super.phase;
+    a.agc_hold = !(phase == kPhaseQset || phase == kPhaseTset);
+    a.dc_hold  = phase == kPhaseOff || phase == kPhaseHold;
+    a.blw_hold = !(phase == kPhaseTadp || phase == kPhaseDtrk);
+    a.tim_hold = a.blw_hold;
+    switch (phase) {
+      case kPhaseQcan:
+        canc         = true;
+        cstep        = canc_q_shift();
+        break;
+      case kPhaseTadp:
+        canc  = true;
+        cstep = canc_t_shift();
+        ffe   = true;
+        fstep = super.anneal;
+        dfe   = true;
+        break;
+      case kPhaseDtrk:
+        canc  = true;
+        cstep = canc_d_shift();
+        ffe   = true;
+        break;
+      default:
+        break;
+    }
+  } else {
+    // no holds: the current mode picks the source and step
+    switch (mode) {
+      case kModeQuiet:
+        canc         = true;
+        cstep        = canc_q_shift();
+        break;
+      case kModeTrain:
+        canc  = true;
+        cstep = canc_t_shift();
+        ffe   = true;
+        dfe   = true;
+        break;
+      case kModeData:
+        canc  = true;
+        cstep = canc_d_shift();
+        ffe   = true;
+        break;
+      default:
+        break;
+    }
+  }
+
+  a.echo_en    = canc && echo_adapt_en();
+  a.next_en    = canc && next_adapt_en();
+  a.canc_shift = cstep + log2_period(strobe_period(rate));
+  a.ffe_en     = ffe && ffe_adapt_en();
+  a.ffe_shift  = fstep;
+  a.ffe_init   = super.ffe_init_q;
+  a.dfe_en     = dfe_adapt_en();
+  a.dfe_upd    = dfe && dfe_adapt_en() && !super.dfe_drop;
+  a.dfe_shift  = dfe_shift();
+  a.dfe_init   = super.dfe_init_q;
+  return a;
+}
+
+// ============================================================================
+// Export trigger and words
+// ============================================================================
+
+// Conditions of the dwell counter other than the MSE comparison
+bool Model::State::export_condition() const {
+  return super.phase == kPhaseTadp && sched_en() && dfe_adapt_en() && super.anneal == ffe_floor() &&
+         !super.exported && !super.starting && !super.ex_valid;
+}
+
+void Model::State::export_sample(int index) {
+  const int pair = index / 48;
+  const int tap  = index % 48 + 1;
+  int64_t coef = floor_shift(dfe_word[pair][tap - 1], 8);
+  bool limited = false;
+  if (tap == 1 && coef > 16383) {
+    coef    = 16383;
+    limited = true;
+  } else if (tap == 1 && coef < -16383) {
+    coef    = -16383;
+    limited = true;
+  }
+  super.next_coef    = int16_t(coef);
+  super.next_limited = limited;
+}
+
+uint32_t Model::State::super_status() const {
+  uint32_t value = uint32_t(super.phase) & 0x7u;
+  value |= (uint32_t(super.anneal) & 0x1Fu) << 8;
+  if (super.ex_valid)       value |= 1u << 16;
+  if (super.status_done)    value |= 1u << 17;
+  if (super.status_aborted) value |= 1u << 18;
+  if (super.status_limited) value |= 1u << 19;
+  return value;
+}
+
+// ============================================================================
+// Start of a cycle: controls, trigger, word sampling
+// ============================================================================
+
+void Model::State::super_begin(const PortsIn& in) {
+  Super& s = super;
+
+  events.export_done  = s.done_event;
+  events.export_abort = s.abort_event;
+  events.export_limit = s.limit_event;
+  s.done_event  = false;
+  s.abort_event = false;
+  s.limit_event = false;
+
+  // dwell counter and trigger on the MSE registers as they stand now
+  const bool strobe = strobe_now();
+  bool below = true;
+  for (int p = 0; p < kPairs; ++p) {
+    if ((mse_acc[p] >> 8) >= (export_mse & 0xFFFFFF)) below = false;
+  }
+  const bool counting = strobe && export_condition() && (in.mode & 3) == kModeTrain;
+  s.trigger = counting && below && s.dwell + 1 >= (export_dwell & 0xFFFF);
+  if (strobe) s.dwell = (counting && below && !s.trigger) ? s.dwell + 1 : 0;
+
+  s.adapt = super_controls();
+
+  // tap value in the cycle before its word first appears
+  if (s.starting) {
+    export_sample(0);
+  } else if (s.ex_valid && in.ex_ready && s.ex_index + 1 < kExportWords) {
+    export_sample(s.ex_index + 1);
+  }
+}
+
+// ============================================================================
+// End of a cycle: export engine and schedule registers
+// ============================================================================
+
+void Model::State::super_end(const PortsIn& in, bool strobe) {
+  Super& s = super;
+  const int  sampled   = in.mode & 3;
+  const bool off_train = strobe && sampled != kModeTrain;
+
+  // status bits follow the events reported in this cycle
+  if (events.export_done)  s.status_done = true;
+  if (events.export_abort) s.status_aborted = true;
+  if (events.export_limit) s.status_limited = true;
+
+  // export engine; a last transfer in the aborting strobe still completes
+  bool advanced = false;
+  if (s.ex_valid) {
+    if (s.ex_fresh && s.ex_limited) s.limit_event = true;
+    if (in.ex_ready && s.ex_index == kExportWords - 1) {
+      s.ex_valid   = false;
+      s.done_event = true;
+    } else if (off_train) {
+      s.ex_valid    = false;
+      s.abort_event = true;
+    } else if (in.ex_ready) {
+      ++s.ex_index;
+      s.ex_coef    = s.next_coef;
+      s.ex_limited = s.next_limited;
+      advanced     = true;
+    }
+  }
+  // export start in the cycle after the trigger; a strobe leaving TRAIN in
+  // that cycle aborts it before the first word
+  if (s.starting) {
+    s.starting       = false;
+    s.status_done    = false;
+    s.status_aborted = false;
+    if (off_train) {
+      s.abort_event = true;
+    } else {
+      s.ex_valid   = true;
+      s.ex_index   = 0;
+      s.ex_coef    = s.next_coef;
+      s.ex_limited = s.next_limited;
+      advanced     = true;
+    }
+  }
+  s.ex_fresh = advanced;
+  if (s.trigger) {
+    s.starting = true;
+    s.exported = true;
+    s.dfe_drop = true;
+  }
+  if (off_train) s.dfe_drop = false;
+
+  // schedule
+  s.ffe_init_q = false;
+  s.dfe_init_q = false;
+  if (flush_now) {
+    s.phase = mode == kModeOff ? kPhaseOff : kPhaseHold;
+    s.timer = 0;
+    s.dwell = 0;
+    return;
+  }
+  if (!strobe) return;
+
+  if (sampled != mode) {
+    s.phase = sampled == kModeOff ? kPhaseOff : kPhaseHold;
+    s.timer = 0;
+    s.dwell = 0;
+    return;
+  }
+
+  uint32_t limit = 0;
+  switch (s.phase) {
+    case kPhaseHold: limit = sched_hold & 0xFFFF; break;
+    case kPhaseQset: limit = sched_settle & 0xFFFF; break;
+    case kPhaseTset: limit = sched_settle >> 16; break;
+    case kPhaseTadp: limit = sched_hold >> 16; break;
+    default: return;
+  }
+
+  if (s.phase == kPhaseTadp) {
+    if (s.anneal < ffe_floor()) {
+      if (s.timer + 1 >= at_least_one(limit)) {
+        ++s.anneal;
+        s.timer = 0;
+      } else {
+        ++s.timer;
+      }
+    }
+    return;
+  }
+
+  if (s.timer + 1 < at_least_one(limit)) {
+    ++s.timer;
+    return;
+  }
+  s.timer = 0;
+  switch (s.phase) {
+    case kPhaseHold:
+      if (sampled == kModeQuiet) {
+        s.phase = kPhaseQset;
+      } else if (sampled == kModeTrain) {
+        s.phase = kPhaseTset;
+        if (sched_en()) {
+          s.ffe_init_q = ffe_adapt_en();
+          s.dfe_init_q = dfe_adapt_en();
+        }
+      } else {
+        s.phase = kPhaseDtrk;
+      }
+      break;
+    case kPhaseQset:
+      s.phase = kPhaseQcan;
+      break;
+    default:
+      s.phase    = kPhaseTadp;
+      s.anneal   = ffe_start();
+      s.exported = false;
+      s.dwell    = 0;
+      break;
+  }
+}
+
+}  // namespace dk
