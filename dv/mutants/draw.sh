@@ -4,8 +4,11 @@
 # ============================================================================
 #
 # Usage: draw.sh UNIT COUNT [RTL_ROOT] [TABLE]
-#   UNIT      unit folder under rtl/ (thp, rx, canc, timing, regs)
+#   UNIT      unit folder under rtl/ (thp, rx, canc, timing, regs), or any
+#             unit name when UNIT_FILES lists its files (relative to RTL_ROOT)
 #   COUNT     number of rows to append
+#   TARGET    environment: target written into each row (default test-UNIT);
+#             the test that catches a row may be edited before any run
 #   RTL_ROOT  folder holding the unit folders (default: rtl/ of this repository)
 #   TABLE     table to append to (default: dv/mutants/mutants.tsv)
 #
@@ -25,7 +28,12 @@ table="${4:-$here/mutants.tsv}"
 base="$(dirname "$rtl_root")"
 
 shopt -s nullglob
-files=("$rtl_root/$unit"/*.sv)
+if [ -n "${UNIT_FILES:-}" ]; then
+  files=()
+  for name in $UNIT_FILES; do files+=("$rtl_root/$name"); done
+else
+  files=("$rtl_root/$unit"/*.sv)
+fi
 if [ ${#files[@]} -eq 0 ]; then
   echo "draw.sh: no .sv files under $rtl_root/$unit" >&2
   exit 1
@@ -52,13 +60,13 @@ done > "$work/all"
 grep -P '\t.*(\bif\b|\bcase\b|state|valid|ready|enable|\?)' "$work/all" | shuf > "$work/control" || true
 grep -vP '\t.*(\bif\b|\bcase\b|state|valid|ready|enable|\?)' "$work/all" | shuf > "$work/data" || true
 
-python3 - "$work/control" "$work/data" "$count" "$table" "$unit" <<'PY'
+python3 - "$work/control" "$work/data" "$count" "$table" "$unit" "${TARGET:-test-$unit}" <<'PY'
 import os
 import random
 import re
 import sys
 
-control_path, data_path, count, table, unit = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
+control_path, data_path, count, table, unit, target = sys.argv[1:3] + [int(sys.argv[3])] + sys.argv[4:7]
 pick = random.SystemRandom()
 
 
@@ -230,7 +238,7 @@ else:
 with open(table, "a") as handle:
     for file, line, old, new in rows:
         last_id += 1
-        handle.write(f"{unit}-{last_id:03d}\t{file}\t{line}\t{old}\t{new}\ttest-{unit}\n")
+        handle.write(f"{unit}-{last_id:03d}\t{file}\t{line}\t{old}\t{new}\t{target}\n")
 print(f"draw.sh: {len(rows)} rows appended to {table}")
 if len(rows) < count:
     sys.exit(f"draw.sh: only {len(rows)} of {count} lines could be mutated")

@@ -3,10 +3,14 @@
 # run.sh : applies mutants to a copy of rtl/ and runs their tests
 # ============================================================================
 #
-# Usage: run.sh [-t TABLE] [-w WORKDIR] [ID ...]
+# Usage: run.sh [-t TABLE] [-w WORKDIR] [-j JOBS] [ID ...]
 #   TABLE    mutant table (default: dv/mutants/mutants.tsv)
 #   WORKDIR  scratch folder for the copies and builds (default: mktemp -d)
+#   JOBS     rows run side by side (default: MUTANT_JOBS or half the cores)
 #   ID       rows to run (default: every row)
+#
+# Targets: test-<unit> runs a unit testbench, top-<build>:<test> builds the
+# top-level harness of that build and runs the one named test.
 #
 # Each row is applied to a private copy of rtl/. The rest of the repository is
 # linked into the copy, so the test target builds the mutated RTL.
@@ -23,11 +27,13 @@ repo="$(cd "$here/../.." && pwd)"
 table="$here/mutants.tsv"
 work=""
 limit="${MUTANT_TIMEOUT:-1800}"
+jobs="${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}"
 
-while getopts "t:w:" opt; do
+while getopts "t:w:j:" opt; do
   case "$opt" in
     t) table="$OPTARG" ;;
     w) work="$OPTARG" ;;
+    j) jobs="$OPTARG" ;;
     *) exit 2 ;;
   esac
 done
@@ -83,16 +89,31 @@ PY
 
 run_target() {
   local shadow="$1" target="$2" log="$3"
-  local unit="${target#test-}"
-  if make -C "$shadow" -n "build-$unit" > /dev/null 2>&1; then
-    if ! timeout "$limit" make -C "$shadow" "build-$unit" BUILD_DIR="$shadow/build" \
-         RTL_DIR="$shadow/rtl" > "$log" 2>&1; then
-      echo build-error
-      return
-    fi
-  fi
-  timeout "$limit" make -C "$shadow" "$target" BUILD_DIR="$shadow/build" \
-    RTL_DIR="$shadow/rtl" >> "$log" 2>&1
+  case "$target" in
+    top-*:*)
+      local build="${target%%:*}" test="${target#*:}"
+      build="${build#top-}"
+      if ! timeout "$limit" make -C "$shadow" -f dv/tb/tb.mk BUILD_DIR="$shadow/build" \
+           "$shadow/build/top_$build/Vtb" > "$log" 2>&1; then
+        echo build-error
+        return
+      fi
+      timeout "$limit" python3 "$shadow/dv/tests/run_tests.py" --build-dir "$shadow/build" \
+        --jobs 1 --only "$test" >> "$log" 2>&1
+      ;;
+    *)
+      local unit="${target#test-}"
+      if make -C "$shadow" -n "build-$unit" > /dev/null 2>&1; then
+        if ! timeout "$limit" make -C "$shadow" "build-$unit" BUILD_DIR="$shadow/build" \
+             RTL_DIR="$shadow/rtl" > "$log" 2>&1; then
+          echo build-error
+          return
+        fi
+      fi
+      timeout "$limit" make -C "$shadow" "$target" BUILD_DIR="$shadow/build" \
+        RTL_DIR="$shadow/rtl" >> "$log" 2>&1
+      ;;
+  esac
   case $? in
     0) echo survived ;;
     124) echo timeout ;;
@@ -101,15 +122,30 @@ run_target() {
 }
 
 # ---- baseline per target
+# one unmutated copy serves every target, so each harness build is made once
 declare -A baseline
+make_shadow "$work/base"
 for target in $(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 6 { print $6 }' "$table" | sort -u); do
-  make_shadow "$work/base"
   verdict="$(run_target "$work/base" "$target" "$work/base-$target.log")"
   baseline[$target]="$verdict"
   echo "baseline $target: $([ "$verdict" = survived ] && echo pass || echo "fails ($verdict), see $work/base-$target.log")"
 done
 
-killed=0; survived=0; waived=0; errors=0; stale=0; skipped=0
+# ---- one row: prints "<id> <verdict> (<file>:<line>)"
+run_row() {
+  local id="$1" file="$2" line="$3" old="$4" new="$5" target="$6"
+  local shadow="$work/$id"
+  make_shadow "$shadow"
+  if ! apply_row "$shadow" "$file" "$line" "$old" "$new"; then
+    echo "$id stale ($file:$line)"
+  else
+    echo "$id $(run_target "$shadow" "$target" "$work/$id.log") ($file:$line)"
+  fi
+  rm -rf "$shadow"
+}
+
+: > "$work/rows"
+skipped=0
 while IFS=$'\t' read -r id file line old new target; do
   case "$id" in \#*|id|"") continue ;; esac
   if [ "$wanted" != "  " ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
@@ -118,16 +154,15 @@ while IFS=$'\t' read -r id file line old new target; do
     skipped=$((skipped + 1))
     continue
   fi
-  shadow="$work/$id"
-  make_shadow "$shadow"
-  if ! apply_row "$shadow" "$file" "$line" "$old" "$new"; then
-    echo "$id stale ($file:$line)"
-    stale=$((stale + 1))
-    rm -rf "$shadow"
-    continue
-  fi
-  verdict="$(run_target "$shadow" "$target" "$work/$id.log")"
-  echo "$id $verdict ($file:$line)"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target" >> "$work/rows"
+done < "$table"
+
+export -f make_shadow apply_row run_target run_row
+export repo work limit
+xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _ < "$work/rows" | tee "$work/verdicts"
+
+killed=0; survived=0; waived=0; errors=0; stale=0
+while read -r id verdict rest; do
   case "$verdict" in
     killed) killed=$((killed + 1)) ;;
     survived)
@@ -137,10 +172,10 @@ while IFS=$'\t' read -r id file line old new target; do
       else
         survived=$((survived + 1))
       fi ;;
+    stale) stale=$((stale + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
-  rm -rf "$shadow"
-done < "$table"
+done < "$work/verdicts"
 
 echo "$killed killed, $survived survived, $waived waived, $errors build errors or timeouts, $stale stale, $skipped skipped"
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$stale" -eq 0 ] && [ "$skipped" -eq 0 ]
