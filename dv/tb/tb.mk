@@ -30,7 +30,11 @@ TB_MODEL_SRCS := $(if $(MODEL_SRCS),$(foreach s,$(MODEL_SRCS),$(if $(filter /%,$
 TB_SRCS := $(wildcard $(TB_DIR)/*.cpp)
 TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(TB_ROOT)/dv/model/*.h) $(TB_ROOT)/include/dk_regs.h
 
-TB_VERILATOR := verilator --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
+# ccache, when present, keeps the harness and unchanged modules across
+# mutant builds
+TB_OBJCACHE  := $(shell command -v ccache 2>/dev/null)
+
+TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
                 --assert --x-assign unique --x-initial unique \
                 -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb
 
@@ -53,7 +57,8 @@ $(eval $(call TB_BUILD_RULE,ap,1))
 # Targets
 # ============================================================================
 
-TB_RUNNER := python3 $(TB_ROOT)/dv/tests/run_tests.py --build-dir $(TB_BUILD) --jobs 2
+TB_JOBS   ?= $(shell nproc)
+TB_RUNNER := python3 $(TB_ROOT)/dv/tests/run_tests.py --build-dir $(TB_BUILD) --jobs $(TB_JOBS)
 
 .PHONY: tb-build test-top test-long
 

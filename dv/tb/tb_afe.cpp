@@ -96,6 +96,7 @@ int Afe::sample(int pair, int64_t n, int64_t phase) {
   double y = clean(pair, n, phi);
   if (config_.noise && channel_.noise_rms > 0.0) y += channel_.noise_rms * gauss_(rng_);
   if (config_.offset != 0.0) y += config_.offset;
+  if (config_.impulse) y += config_.impulse(pair, n);
   if (config_.drift != 0.0) {
     double ramp = config_.drift * static_cast<double>(std::max<int64_t>(0, n - config_.drift_start));
     if (config_.drift_limit > 0.0) ramp = std::max(-config_.drift_limit, std::min(config_.drift_limit, ramp));

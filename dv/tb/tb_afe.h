@@ -7,6 +7,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <random>
 #include <string>
 #include <vector>
@@ -58,6 +59,7 @@ struct AfeConfig {
   int64_t drift_start = 0;                  // symbol where the ramp starts
   double drift_limit = 0.0;                 // ADC LSB
   bool noise = true;
+  std::function<double(int pair, int64_t n)> impulse;  // ADC LSB added to symbol n of the pair
 };
 
 class Afe {

@@ -285,6 +285,14 @@ void Bench::drive_load() {
 // ============================================================================
 
 void Bench::observe() {
+  if (!in.rst_n) {
+    exports.abandon();
+  } else if (exports.cycle(cycle, out.ex_valid, in.ex_ready, out.ex_pair, out.ex_tap, out.ex_coef, out.ex_last)) {
+    if (export_to_partner && partner.mode() != PartnerMode::kData)
+      for (int p = 0; p < kPairs; ++p) partner.set_taps(p, exports.taps()[p]);
+  }
+  if (!exports.error().empty()) fail(exports.error());
+
   if (in.ld_valid && out.ld_ready) {
     load_queue_.pop_front();
     ++load_accepted;
@@ -324,6 +332,11 @@ void Bench::step() {
     in.tx_valid = rng() & 1;
   }
   drive_load();
+  if (export_ready_at) {
+    in.ex_ready = export_ready_at(cycle);
+  } else {
+    in.ex_ready = export_ready_prob >= 1.0 || std::uniform_real_distribution<double>(0.0, 1.0)(rng) < export_ready_prob;
+  }
   if (hook) hook(*this);
 
   dut->drive(in);

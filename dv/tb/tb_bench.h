@@ -137,6 +137,12 @@ class Bench {
   int64_t phase_unwrapped(int pair) const { return phase_track_[pair].value(); }
   int64_t slot_phase(int pair, int64_t slot);
 
+  // export stream: PCS readiness and the partner's receiver
+  double export_ready_prob = 1.0;
+  std::function<bool(uint64_t cycle)> export_ready_at;
+  bool export_to_partner = true;     // complete sets become the partner's precoder taps
+  ExportReceiver exports;
+
   // receive records
   std::vector<RxRecord> rx;
 

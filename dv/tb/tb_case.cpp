@@ -4,6 +4,8 @@
 
 #include "tb_case.h"
 
+#include "tb_bench.h"
+
 #include <cstdlib>
 #include <fstream>
 #include <sstream>
@@ -106,6 +108,70 @@ bool CaseFile::load(const std::string& file, std::string& error) {
     return false;
   }
   return true;
+}
+
+// ============================================================================
+// Reference of the adaptive receiver
+// ============================================================================
+
+bool AdaptRef::load(const std::string& file, std::string& error) {
+  std::ifstream stream(file);
+  if (!stream) {
+    error = "cannot open the adaptive reference " + file;
+    return false;
+  }
+  bool have_settings = false;
+  std::string line;
+  while (std::getline(stream, line)) {
+    std::istringstream in(line);
+    std::string key;
+    if (!(in >> key) || key[0] == '#') continue;
+    if (key == "settings") {
+      std::string word;
+      uint32_t* fields[] = {&settings.canc_step,  &settings.ffe_step,   &settings.sched_hold, &settings.sched_settle,
+                            &settings.ffe_init,   &settings.export_mse, &settings.export_dwell};
+      for (uint32_t* f : fields) {
+        in >> word;
+        *f = static_cast<uint32_t>(std::strtoul(word.c_str(), nullptr, 0));
+      }
+      have_settings = true;
+    } else if (key == "ref") {
+      AdaptCaseRef r;
+      std::string build;
+      std::string noise;
+      in >> r.length >> r.rate >> build >> noise >> r.quiet >> r.train >> r.data;
+      for (double& v : r.snr) in >> v;
+      for (double& v : r.residual) in >> v;
+      in >> r.export_vector;
+      r.ap = build == "ap";
+      r.noisy = noise == "noisy";
+      cases.push_back(r);
+    } else if (key == "phase") {
+      std::pair<int, std::array<double, kPairs>> row;
+      in >> row.first;
+      for (double& v : row.second) in >> v;
+      phase_table.push_back(row);
+    } else {
+      error = file + ": unknown item '" + key + "'";
+      return false;
+    }
+    if (in.fail()) {
+      error = file + ": malformed '" + key + "' line";
+      return false;
+    }
+  }
+  if (!have_settings || cases.empty()) {
+    error = file + ": no settings or no reference lines";
+    return false;
+  }
+  return true;
+}
+
+const AdaptCaseRef& AdaptRef::find(Bench& b, int length, const std::string& rate, bool ap, bool noisy) const {
+  for (const AdaptCaseRef& r : cases)
+    if (r.length == length && r.rate == rate && r.ap == ap && r.noisy == noisy) return r;
+  b.fail("no adaptive reference for " + std::to_string(length) + " m " + rate + (ap ? " ap" : " full") +
+         (noisy ? " noisy" : " clean"));
 }
 
 }  // namespace tb

@@ -28,6 +28,44 @@ struct CaseFile {
   bool load(const std::string& file, std::string& error);
 };
 
+// ============================================================================
+// Reference of the adaptive receiver
+// ============================================================================
+
+struct AdaptSettings {
+  uint32_t canc_step = 0;
+  uint32_t ffe_step = 0;
+  uint32_t sched_hold = 0;
+  uint32_t sched_settle = 0;
+  uint32_t ffe_init = 0;
+  uint32_t export_mse = 0;
+  uint32_t export_dwell = 0;
+};
+
+struct AdaptCaseRef {
+  int length = 0;
+  std::string rate;
+  bool ap = false;
+  bool noisy = false;
+  int64_t quiet = 0;                           // vectors per mode
+  int64_t train = 0;
+  int64_t data = 0;
+  std::array<double, kPairs> snr{};            // steady-state slicer SNR, dB
+  std::array<double, kPairs> residual{};       // echo over echo and NEXT residual, dB
+  int64_t export_vector = -1;                  // TRAIN vectors before the export
+};
+
+class Bench;
+
+struct AdaptRef {
+  AdaptSettings settings;
+  std::vector<AdaptCaseRef> cases;
+  std::vector<std::pair<int, std::array<double, kPairs>>> phase_table;  // 30 m 10G clean, by phase code
+
+  bool load(const std::string& file, std::string& error);
+  const AdaptCaseRef& find(Bench& b, int length, const std::string& rate, bool ap, bool noisy) const;
+};
+
 }  // namespace tb
 
 #endif

@@ -53,6 +53,7 @@ bool spec_cbus_mapped(uint32_t addr) {
   if (off < 0x1C0) return static_cast<int>((off - 0x100) % 0x40) < next_taps;
   if (off < 0x1C0 + 24) return true;
   if (off >= 0x201 && off <= 0x230) return true;
+  if (off >= 0x301 && off <= 0x330) return true;
   return off == 0x240 || off == 0x241 || off == 0x242 || off == 0x250;
 }
 
@@ -63,7 +64,7 @@ static int cbus_width(uint32_t addr) {
   if (off < 0x200) return 28;
   if (off < 0x240) return 16;
   if (off == 0x250) return 32;
-  return 24;
+  return 24;  // loop states and DFE taps
 }
 
 struct RegInfo {
@@ -85,9 +86,15 @@ static std::vector<RegInfo> spec_registers() {
       {reg::kImpCfg, 'W', 0x00400000, 0xFFFF03FF},    {reg::kTimLimit, 'W', 2, 0x7},
       {reg::kMseTarget, 'W', 0xD9A, 0xFFFFFF},        {reg::kCoefAddr, 'W', 0, 0x80001FFF},
       {reg::kCoefWdata, 'W', 0, 0xFFFFFFFF},          {reg::kCoefRdata, 'R', 0, 0xFFFFFFFF},
-      {reg::kCoefCmd, 'O', 0, 0x1},                   {reg::kIrqStatus, 'C', 0, 0xFF},
-      {reg::kIrqEnable, 'W', 0, 0xFF},                {reg::kUnderrunCnt, 'C', 0, 0xFFFF},
+      {reg::kCoefCmd, 'O', 0, 0x1},                   {reg::kIrqStatus, 'C', 0, 0x3FF},
+      {reg::kIrqEnable, 'W', 0, 0x3FF},               {reg::kUnderrunCnt, 'C', 0, 0xFFFF},
       {reg::kLoadErrCnt, 'C', 0, 0xFFFF},             {reg::kTimSatCnt, 'C', 0, 0xFFFF},
+      {0x034, 'W', 0x00000000, 0x0000010F},           {0x038, 'W', 0x000A0A07, 0x001F1F1F},
+      {0x03C, 'W', 0x00060B08, 0x001F1F1F},           {0x058, 'R', 0x000A0A07, 0x001F1F1F},
+      {0x05C, 'R', 0x00060B08, 0x001F1F1F},           {0x070, 'W', 0x08000040, 0xFFFFFFFF},
+      {0x074, 'W', 0x04000400, 0xFFFFFFFF},           {0x078, 'W', 0x00004000, 0x000FFFFF},
+      {0x07C, 'W', 0x00000400, 0x00FFFFFF},           {0x080, 'W', 0x00000100, 0x0000FFFF},
+      {0x084, 'R', 0x00000000, 0x000F1F07},           {0x088, 'C', 0, 0xFFFF},
   };
   for (int p = 0; p < kPairs; ++p) {
     const uint16_t base = reg::pair_base(p);
@@ -95,6 +102,7 @@ static std::vector<RegInfo> spec_registers() {
     r.push_back({static_cast<uint16_t>(base + reg::kMse), 'R', 0, 0xFFFFFF});
     r.push_back({static_cast<uint16_t>(base + reg::kSnrMargin), 'R', 0xD9A, 0xFFFFFF});
     r.push_back({static_cast<uint16_t>(base + reg::kPhase), 'R', 0, 0x3FF});
+    r.push_back({static_cast<uint16_t>(base + 0x30), 'C', 0, 0xFFFF});
   }
   return r;
 }
@@ -686,7 +694,7 @@ TB_TEST(apb_protocol) {
   b.check(window_waits > 0, "window access never waited behind a committed write at 2.5G");
 
   // PSLVERR cases
-  expect_error(b, false, 0x034, 0, 0, "unmapped read");
+  expect_error(b, false, 0x08C, 0, 0, "unmapped read");
   expect_error(b, true, 0x0FC, 1, 0xF, "unmapped write");
   expect_error(b, true, reg::kId, 1, 0xF, "write to ID");
   expect_error(b, true, reg::kStatus, 0, 0x0, "write to STATUS with no strobes");

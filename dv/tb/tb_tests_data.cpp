@@ -404,3 +404,34 @@ TB_TEST(fold_boundary) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// ============================================================================
+// Canceller step shifts above 15
+// ============================================================================
+
+// DATA with fixed starting coefficients and the cancellers adapting at step
+// shifts of 16 and more, so every bit of the CANC_STEP fields reaches the
+// update. Every output is compared with the model as in every test.
+TB_TEST(canc_step_wide) {
+  const CaseFile c = load_case(b, 30, k10G);
+  bring_up(b, k10G);
+  use_channel(b, c, false);
+  b.coef_load_case(c, false);
+  b.write(0x038, 0x00111111);
+  b.write(reg::kCommit, 1);
+  b.write(0x034, 0x3);
+  enter_data(b, c, true);
+
+  const uint32_t first = b.coef_read(reg::echo_word(0, 8));
+  b.run_strobes(6000);
+  b.write(0x038, 0x00101010);
+  b.write(reg::kCommit, 1);
+  b.run_strobes(6000);
+  const uint32_t last = b.coef_read(reg::echo_word(0, 8));
+  b.figure("echo_tap8_move", static_cast<double>(static_cast<int32_t>(last - first)), "LSB");
+  b.check(b.read(0x058) == 0x00101010, "CANC_STEP_LIVE does not hold the committed shifts");
+}
+
+}  // namespace tb

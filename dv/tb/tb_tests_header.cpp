@@ -10,6 +10,12 @@
 
 namespace tb {
 
+static std::string hex_of(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "%X", value);
+  return text;
+}
+
 bool spec_cbus_mapped(uint32_t addr);
 
 struct HeaderEntry {
@@ -76,7 +82,7 @@ TB_TEST(header_check) {
       HDR(DK_IRQ_UNDERRUN, reg::kIrqUnderrun),        HDR(DK_IRQ_LOAD_ERROR, reg::kIrqLoadError),
       HDR(DK_IRQ_THP_INCOMPLETE, reg::kIrqThpIncomplete), HDR(DK_IRQ_RATE_REFUSED, reg::kIrqRateRefused),
       HDR(DK_IRQ_TIMING_LOSS, reg::kIrqTimingLoss),   HDR(DK_IRQ_SATURATION, reg::kIrqSaturation),
-      HDR(DK_IRQ_MASK, 0xFF),                         HDR(DK_CBUS_ECHO(2, 17), reg::echo_word(2, 17)),
+      HDR(DK_IRQ_MASK, 0x3FF),                        HDR(DK_CBUS_ECHO(2, 17), reg::echo_word(2, 17)),
       HDR(DK_CBUS_NEXT(1, 2, 9), reg::next_word(1, 2, 9)), HDR(DK_CBUS_FFE(3, 23), reg::ffe_word(3, 23)),
       HDR(DK_CBUS_THP(0, 48), reg::thp_word(0, 48)),  HDR(DK_CBUS_AGC(1), reg::agc_word(1)),
       HDR(DK_CBUS_DC(2), reg::dc_word(2)),            HDR(DK_CBUS_BLW(3), reg::blw_word(3)),
@@ -221,7 +227,8 @@ TB_TEST(header_check) {
     const uint32_t st = b.read(DK_REG_IRQ_STATUS);
     b.check((st & bit) != 0, std::string(name) + " not set by its event");
     b.write(DK_REG_IRQ_STATUS, st);
-    b.check(b.read(DK_REG_IRQ_STATUS) == 0, std::string("IRQ_STATUS not cleared after ") + name);
+    const uint32_t left = b.read(DK_REG_IRQ_STATUS);
+    b.check(left == 0, std::string("IRQ_STATUS not cleared after ") + name + ", bits left 0x" + hex_of(left));
   };
   b.write(DK_REG_IRQ_STATUS, DK_IRQ_MASK);
 
@@ -264,7 +271,9 @@ TB_TEST(header_check) {
   b.write(DK_REG_CTRL, 0);
   b.afe->config().freq_error = 0.0;
 
-  // FFE clamp of the unfolded copy
+  // FFE clamp of the unfolded copy; the tap is restored before the status is
+  // cleared, because the adjoint error of every later vector would clamp too
+  const uint32_t ffe_tap = b.coef_read(dk_cbus_ffe(1, 0));
   b.coef_write(dk_cbus_ffe(1, 0), 0x7FFFFu << 8);
   b.adc_override = [](int pair, int64_t, int& sample) {
     sample = pair == 1 ? 400 : 0;
@@ -272,6 +281,7 @@ TB_TEST(header_check) {
   };
   b.run(8);
   b.adc_override = nullptr;
+  b.coef_write(dk_cbus_ffe(1, 0), ffe_tap);
   expect_irq(DK_IRQ_SATURATION, "DK_IRQ_SATURATION");
 
   // coefficient map of the header against the block

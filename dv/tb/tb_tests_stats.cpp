@@ -144,7 +144,7 @@ class LoopReference {
       const int64_t target = live_at(reg::kAgcTarget, v.cycle + 3) & 0xFFFF;
       const int agc_shift = live_at(reg::kLoopStepLive, v.cycle + 3) & 0xF;
       const int dc_shift = (live_at(reg::kLoopStepLive, v.cycle + 4) >> 8) & 0x1F;
-      const int blw_shift = (live_at(reg::kLoopStepLive, v.cycle + 20) >> 16) & 0xF;
+      const int blw_shift = (live_at(reg::kLoopStepLive, v.cycle + 19) >> 16) & 0xF;
       std::array<int64_t, kPairs> delta{};
       for (int p = 0; p < kPairs; ++p) {
         const bool valid = (v.valid >> p) & 1;
@@ -162,8 +162,9 @@ class LoopReference {
       }
       pending.push_back({v.cycle + 3, delta});
 
-      // BLW writes at the end of c + 20 from the slicer error at the port
-      const bool blw_on = (live_at(reg::kCtrl, v.cycle + 20) & reg::kCtrlBlw) && v.cycle + 20 <= at &&
+      // BLW reads its controls in c + 19 and writes at the end of c + 20 from
+      // the slicer error at the port
+      const bool blw_on = (live_at(reg::kCtrl, v.cycle + 19) & reg::kCtrlBlw) && v.cycle + 20 <= at &&
                           (v.mode == kTrain || v.mode == kData);
       if (blw_on) {
         auto it = port_error_.find(v.cycle + 20);

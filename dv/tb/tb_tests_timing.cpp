@@ -436,3 +436,36 @@ TB_TEST(canc_rates) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// ============================================================================
+// Loop average over one, two, three and four unfrozen pairs
+// ============================================================================
+
+// Missing ADC vectors freeze a pair, so the common loop averages the errors
+// of the others with each factor of its table in turn.
+TB_TEST(tim_pairs_frozen) {
+  const CaseFile c = load_case(b, 30, k10G);
+  bring_up(b, k10G);
+  timing_data_setup(b, c, kTimStepFast);
+
+  // a wander keeps the loop moving in every stage
+  AfeConfig& cfg = b.afe->config();
+  cfg.wander_amplitude = 24.0;
+  cfg.wander_period = 6000.0;
+  b.write(reg::kCtrl, reg::kCtrlTim);
+  enter_data(b, c, true);
+
+  for (const uint8_t mask : {0x0E, 0x0C, 0x08, 0x00, 0x0E}) {
+    const uint32_t before = b.coef_read(reg::kPhaseWord);
+    b.adc_drop = [mask](int64_t) -> uint8_t { return mask; };
+    b.run_strobes(3000);
+    b.adc_drop = nullptr;
+    const uint32_t after = b.coef_read(reg::kPhaseWord);
+    b.figure("phase_move_mask" + std::to_string(mask), static_cast<double>(static_cast<int32_t>(after - before)), "2^-12 codes");
+    b.check(after != before, "common phase did not move with frozen-pair mask " + std::to_string(mask));
+  }
+}
+
+}  // namespace tb

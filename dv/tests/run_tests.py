@@ -18,10 +18,12 @@ KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 # Test list: name, build, seed, timeout in seconds
 # ============================================================================
 
-def test_list():
+def test_list(long_run=False):
     tests = []
 
-    def add(name, build="full", seed=1, timeout=300):
+    def add(name, build="full", seed=1, timeout=300, long_only=False):
+        if long_only and not long_run:
+            return
         tests.append((name, build, seed, timeout))
 
     for length in (30, 55, 100):
@@ -38,6 +40,8 @@ def test_list():
     for name in ("tim_converge", "tim_converge_slave", "tim_wander", "tim_wrap", "tim_loss", "canc_lead"):
         add(name, seed=5)
     add("canc_rates", seed=6)
+    add("tim_pairs_frozen", seed=6)
+    add("canc_step_wide", seed=6)
     add("canc_rates_ap", build="ap", seed=6)
     for name in ("adc_missing", "adc_offstrobe", "underrun", "load_faults", "load_in_data", "apb_unmapped"):
         add(name, seed=7)
@@ -57,6 +61,29 @@ def test_list():
         add(name, seed=11)
     for name in ("flags_counts_ap", "counter_saturation_ap", "sat_sources_ap", "rate_change_data_ap"):
         add(name, build="ap", seed=11)
+    for name in ("export_backpressure", "export_abort_quiet", "export_abort_off", "export_abort_reset",
+                 "export_taps_hold", "sched_phases", "reset_mid_schedule", "apb_reset_begun", "regs_new",
+                 "coef_collision_adapt", "sat_update_counts"):
+        add(name, seed=13)
+    for name in ("export_backpressure_ap", "export_abort_data_ap", "export_abort_reset_ap", "export_taps_hold_ap",
+                 "sched_phases_ap", "reset_mid_schedule_ap", "apb_reset_begun_ap", "regs_new_ap",
+                 "coef_collision_adapt_ap", "sat_update_counts_ap"):
+        add(name, build="ap", seed=13)
+
+    # adaptation from zero at every length, rate and build
+    for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):
+        for length in (30, 55, 100):
+            for rate in rates:
+                suffix = "_ap" if build == "ap" else ""
+                timeout = 1200 if rate == "2g5" else 600
+                for noise in ("", "_noisy"):
+                    add(f"adapt_{length}m_{rate}{noise}{suffix}", build=build, seed=length + 13,
+                        timeout=timeout)
+    for name in ("adapt_impulse", "adapt_dfe_boundary", "adapt_rate_change"):
+        add(name, seed=12, timeout=900)
+        add(name + "_ap", build="ap", seed=12, timeout=900)
+    for name in ("adapt_drift", "adapt_wander", "adapt_timing"):
+        add(name, seed=14, timeout=1200, long_only=name != "adapt_timing")
     return tests
 
 
@@ -124,7 +151,7 @@ def main():
     parser.add_argument("--only", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
-    tests = test_list()
+    tests = test_list(args.long)
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
         missing = set(args.only) - {t[0] for t in tests}

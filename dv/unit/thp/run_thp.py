@@ -26,7 +26,7 @@ def known_failures(path):
     return names
 
 
-def run_build(binary):
+def run_build(binary, extra):
     """Yield (name, ok, line) per case result and (None, None, line) for notes."""
     build = os.path.basename(os.path.dirname(os.path.abspath(binary)))
     try:
@@ -40,7 +40,7 @@ def run_build(binary):
         return
 
     try:
-        proc = subprocess.run([binary] + PLUSARGS, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+        proc = subprocess.run([binary] + extra + PLUSARGS, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=TIMEOUT)
         output, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as error:
@@ -65,13 +65,15 @@ def run_build(binary):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", default="")
+    parser.add_argument("--case-dir", default="")
     parser.add_argument("binaries", nargs="+")
     args = parser.parse_args()
 
     known = known_failures(args.known) if args.known else set()
+    extra = ["--case-dir", args.case_dir] if args.case_dir else []
     passed = failed = unexpected = 0
     for binary in args.binaries:
-        for name, ok, line in run_build(binary):
+        for name, ok, line in run_build(binary, extra):
             if name is None:
                 print(line)
             elif ok:

@@ -7,8 +7,10 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
 #include <memory>
 #include <random>
+#include <sstream>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -285,8 +287,22 @@ class Bench {
   bool    decode_check = false;   // set only while live sets keep sum|bk| <= 12
   double  decode_max = 0.0;       // worst folded error over the bound used
   int64_t decode_symbols = 0;
+  double  decode_square = 0.0;    // sum of squared folded errors
   int64_t stated_excess = 0;      // symbols beyond the stated bound alone
   bool    reset_noise = false;    // random ctrl_i while in reset
+
+  // partner-side error of the DUT codes and of the direct form, per pair
+  struct PartnerPair {
+    Taps taps;
+    std::unique_ptr<ThpDecoder> dut;
+    std::unique_ptr<ThpDecoder> ref_decoder;
+    std::unique_ptr<ThpDirect> ref;
+    int64_t symbols = 0;
+    double  dut_square = 0.0;
+    double  ref_square = 0.0;
+  };
+  bool        partner_check = false;
+  PartnerPair partner[4];
 
   void fail(const std::string& what) {
     if (errors < 12 || trace_)
@@ -428,6 +444,7 @@ class Bench {
  private:
   void compare(const ThpIn& in, const ThpOut& exp, const ThpOut& dut);
   void decode(const ThpVector& vec, const ThpOut& dut);
+  void measure(const ThpVector& vec, const ThpOut& dut);
 
   DesignPort port_;
   std::string name_;
@@ -493,6 +510,7 @@ void Bench::step() {
                 in.cb_valid, in.cb_write, in.cb_addr, exp.set_ready, dut.set_ready);
   compare(in, exp, dut);
   if (in.rst_n && exp.dac_valid && model.dac_vector() && decode_check) decode(*model.dac_vector(), dut);
+  if (in.rst_n && exp.dac_valid && model.dac_vector() && partner_check) measure(*model.dac_vector(), dut);
 
   if (port_.take_error()) fail("assertion in the design");
 
@@ -562,6 +580,7 @@ void Bench::decode(const ThpVector& vec, const ThpOut& dut) {
       const int level = vec.level[p][l];
       const double error = std::fabs(pd.dut->step(dut.dac[p][l], level));
       ++decode_symbols;
+      decode_square += error * error;
       if (error > pd.bound.stated + 1e-12) ++stated_excess;
       decode_max = std::max(decode_max, error / pd.bound.full);
       if (error > pd.bound.full + 1e-12) {
@@ -582,9 +601,95 @@ void Bench::decode(const ThpVector& vec, const ThpOut& dut) {
   }
 }
 
+// Partner-side error of the DUT codes and of the direct form on the same levels
+void Bench::measure(const ThpVector& vec, const ThpOut& dut) {
+  if (vec.mode != kModeData) return;
+  for (int p = 0; p < 4; ++p) {
+    PartnerPair& pp = partner[p];
+    if (vec.restart) {
+      if (!std::equal(pp.taps.begin(), pp.taps.end(), vec.live->taps[p])) {
+        char buf[96];
+        std::snprintf(buf, sizeof(buf), "pair %d entered DATA without the loaded set", p);
+        fail(buf);
+      }
+      pp.dut = std::make_unique<ThpDecoder>(pp.taps.data());
+      pp.ref_decoder = std::make_unique<ThpDecoder>(pp.taps.data());
+      pp.ref = std::make_unique<ThpDirect>(pp.taps.data());
+    }
+    if (!pp.dut) continue;
+    for (int l = 0; l < kLanes; ++l) {
+      const int level = vec.level[p][l];
+      const double seen = pp.dut->step(dut.dac[p][l], level);
+      const double ideal = pp.ref_decoder->step_value(pp.ref->step(level), level);
+      pp.dut_square += seen * seen;
+      pp.ref_square += ideal * ideal;
+      ++pp.symbols;
+    }
+  }
+}
+
 }  // namespace
 
 namespace {
+
+std::string g_case_dir;
+
+// ============================================================================
+// Channel case file
+// ============================================================================
+
+struct ChannelCase {
+  Taps   taps[4];
+  double snr_noisy[4];   // reference slicer SNR with the case noise, dB
+};
+
+ChannelCase read_channel(const std::string& name) {
+  if (g_case_dir.empty()) throw std::runtime_error("no --case-dir given");
+  std::ifstream file(g_case_dir + "/" + name);
+  if (!file) throw std::runtime_error("cannot open " + name);
+
+  ChannelCase channel;
+  bool seen_tap[4][48] = {};
+  bool seen_snr[4] = {};
+  for (auto& taps : channel.taps) taps.assign(48, 0);
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    std::string key;
+    fields >> key;
+    int pair = -1;
+    if (key == "thp") {
+      int tap = 0;
+      long value = 0;
+      fields >> pair >> tap >> value;
+      if (!fields || pair < 0 || pair > 3 || tap < 1 || tap > 48 || value < -32768 || value > 32767 ||
+          seen_tap[pair][tap - 1])
+        throw std::runtime_error(name + ": bad line '" + line + "'");
+      channel.taps[pair][size_t(tap - 1)] = int16_t(value);
+      seen_tap[pair][tap - 1] = true;
+    } else if (key == "snr_ref") {
+      double clean = 0.0, noisy = 0.0;
+      fields >> pair >> clean >> noisy;
+      if (!fields || pair < 0 || pair > 3 || seen_snr[pair])
+        throw std::runtime_error(name + ": bad line '" + line.substr(0, 60) + "'");
+      channel.snr_noisy[pair] = noisy;
+      seen_snr[pair] = true;
+    }
+  }
+
+  for (int p = 0; p < 4; ++p) {
+    if (!seen_snr[p]) throw std::runtime_error(name + ": no snr_ref for pair " + std::to_string(p));
+    for (int k = 0; k < 48; ++k)
+      if (!seen_tap[p][k])
+        throw std::runtime_error(name + ": no thp tap " + std::to_string(k + 1) + " for pair " +
+                                 std::to_string(p));
+  }
+  return channel;
+}
+
+void figure(const char* test, const std::string& key, double value, const char* unit) {
+  std::printf("FIGURE %s.%s %s %.4f %s\n", kBuild, test, key.c_str(), value, unit);
+}
 
 // ============================================================================
 // Case helpers
@@ -633,8 +738,66 @@ void case_pam16_random(Bench& b) {
   b.run(20);
   expect(b, b.decode_symbols > 20000, "decoder check saw too few symbols");
   std::printf("  [pam16_random] %lld symbols decoded, worst error %.3f of the full bound, "
-              "%lld beyond the stated bound alone\n",
-              (long long)b.decode_symbols, b.decode_max, (long long)b.stated_excess);
+              "%lld beyond the stated bound alone, rms error %.5f level\n",
+              (long long)b.decode_symbols, b.decode_max, (long long)b.stated_excess,
+              std::sqrt(b.decode_square / double(std::max<int64_t>(b.decode_symbols, 1))));
+}
+
+// Partner-side SNR loss of the DUT codes against the double-precision direct
+// form, on the 100 m 10G precoder sets. The partner slicer noise is the one that
+// gives the noisy reference SNR of the case.
+void case_partner_loss(Bench& b) {
+  constexpr int    kSymbols    = 100000;
+  constexpr double kPam16Power = 85.0;
+  constexpr double kLossLimit  = 0.1;
+
+  const ChannelCase channel = read_channel("ch_100m_10g.txt");
+  start(b);
+  for (int p = 0; p < 4; ++p) b.partner[p].taps = channel.taps[p];
+  load_and_wait(b, std::vector<Taps>(channel.taps, channel.taps + 4));
+  expect(b, b.model.set_ready_mask(b.input()) == 0xF, "sets not ready before the DATA entry");
+
+  // no underruns, so every symbol is PAM16
+  b.partner_check = true;
+  b.d.mode_i = kModeData;
+  b.settle(0.0);
+  b.run(kSymbols / kLanes + 16, 0.0);
+  b.d.mode_i = kModeQuiet;
+  b.settle(0.0);
+  b.run(20, 0.0);
+  b.partner_check = false;
+
+  // figures and limit
+  double worst = -1.0;
+  int worst_pair = 0;
+  for (int p = 0; p < 4; ++p) {
+    const Bench::PartnerPair& pp = b.partner[p];
+    const std::string tag = "pair" + std::to_string(p);
+    if (pp.symbols < kSymbols) {
+      b.fail(tag + ": only " + std::to_string(pp.symbols) + " symbols measured");
+      continue;
+    }
+    const double dut_power = pp.dut_square / double(pp.symbols);
+    const double ref_power = pp.ref_square / double(pp.symbols);
+    const double noise = kPam16Power * std::pow(10.0, -channel.snr_noisy[p] / 10.0);
+    const double loss = 10.0 * std::log10((noise + dut_power) / (noise + ref_power));
+    figure("partner_loss", "snr_ref_" + tag, channel.snr_noisy[p], "dB");
+    figure("partner_loss", "rms_dut_" + tag, std::sqrt(dut_power), "level");
+    figure("partner_loss", "rms_ref_" + tag, std::sqrt(ref_power), "level");
+    figure("partner_loss", "loss_" + tag, loss, "dB");
+    if (std::sqrt(ref_power) > 1e-6) b.fail(tag + ": direct form does not decode to its own symbols");
+    if (loss > worst) {
+      worst = loss;
+      worst_pair = p;
+    }
+  }
+  figure("partner_loss", "loss_worst", worst, "dB");
+  std::printf("  [partner_loss] worst pair %d, %d symbols per pair\n", worst_pair, kSymbols);
+  if (worst > kLossLimit) {
+    char buf[96];
+    std::snprintf(buf, sizeof(buf), "worst loss %.4f dB above %.2f dB", worst, kLossLimit);
+    b.fail(buf);
+  }
 }
 
 // Sets with one or two taps, so that a fault points at its term
@@ -660,51 +823,63 @@ void case_tap_isolation(Bench& b) {
 // Pre-fold values at the fold edges, rounding ties and extreme fold counts
 void case_fold_corners(Bench& b) {
   start(b);
-  std::vector<Taps> sets(4, Taps(48, 0));
-  for (int p = 0; p < 2; ++p) {
-    sets[p][0] = int16_t(p == 0 ? -16300 : 16300);
-    for (int k = 2; k <= 8; ++k) sets[p][k - 1] = int16_t(b.uniform(20000, 30000) * (b.chance(0.5) ? 1 : -1));
-  }
-  // b1 = 0 and b2 = 0.5: every odd code two symbols back gives a tie
-  sets[2][1] = 4096;
-  sets[2][2] = 16384;
-  sets[2][3] = -8192;
-  sets[3][0] = 4096;
-  sets[3][1] = 2048;
-  for (int k = 3; k <= 6; ++k) sets[3][k - 1] = int16_t(8192 * b.uniform(-3, 3));
-  load_and_wait(b, sets);
-  b.set_mode(kModeData);
-
-  int phase = 0;
-  for (int vector = 0; vector < 3000; ++vector) {
-    if (vector % 150 == 0) phase = b.uniform(0, 3);
-    while (!b.gen.strobe()) b.run(1);
-    b.d.tx_valid = true;
-    for (int p = 0; p < 4; ++p) {
-      ThpPrecoder trial = b.model.precoder(p);
-      const ThpSet& set = b.model.live(p);
-      for (int l = 0; l < kLanes; ++l) {
-        int best = 0;
-        int best_score = -1000000;
-        for (int idx = 0; idx < 16; ++idx) {
-          ThpPrecoder probe = trial;
-          probe.step(2 * idx - 15, set);
-          const ThpStepInfo& info = probe.last();
-          int score = b.uniform(0, 19);
-          if (info.r == -512 || info.r == 512) score += 1000;
-          if (info.w == 7 || info.w == -8) score += 2000;
-          if (phase == 0) score += 10 * info.w;
-          if (phase == 1) score -= 10 * info.w;
-          if (score > best_score) {
-            best_score = score;
-            best = idx;
-          }
-        }
-        b.d.idx[p][l] = uint8_t(best);
-        trial.step(2 * best - 15, set);
-      }
+  auto covered = [&b]() {
+    for (int l = 0; l < kLanes; ++l) {
+      const ThpUnit::Coverage& cov = b.model.coverage(l);
+      if (cov.r_low < 2 || cov.r_high < 2 || cov.tie < 2 || cov.w_max < 2 || cov.w_min < 2) return false;
     }
-    b.step();
+    return true;
+  };
+
+  // fresh sets each round until every corner is reached, at most three rounds
+  for (int round = 0; round < 3 && !covered(); ++round) {
+    b.set_mode(kModeQuiet);
+    std::vector<Taps> sets(4, Taps(48, 0));
+    for (int p = 0; p < 2; ++p) {
+      sets[p][0] = int16_t(p == 0 ? -16300 : 16300);
+      for (int k = 2; k <= 8; ++k) sets[p][k - 1] = int16_t(b.uniform(20000, 30000) * (b.chance(0.5) ? 1 : -1));
+    }
+    // b1 = 0 and b2 = 0.5: every odd code two symbols back gives a tie
+    sets[2][1] = 4096;
+    sets[2][2] = 16384;
+    sets[2][3] = -8192;
+    sets[3][0] = 4096;
+    sets[3][1] = 2048;
+    for (int k = 3; k <= 6; ++k) sets[3][k - 1] = int16_t(8192 * b.uniform(-3, 3));
+    load_and_wait(b, sets);
+    b.set_mode(kModeData);
+
+    int phase = 0;
+    for (int vector = 0; vector < 3000; ++vector) {
+      if (vector % 150 == 0) phase = b.uniform(0, 3);
+      while (!b.gen.strobe()) b.run(1);
+      b.d.tx_valid = true;
+      for (int p = 0; p < 4; ++p) {
+        ThpPrecoder trial = b.model.precoder(p);
+        const ThpSet& set = b.model.live(p);
+        for (int l = 0; l < kLanes; ++l) {
+          int best = 0;
+          int best_score = -1000000;
+          for (int idx = 0; idx < 16; ++idx) {
+            ThpPrecoder probe = trial;
+            probe.step(2 * idx - 15, set);
+            const ThpStepInfo& info = probe.last();
+            int score = b.uniform(0, 19);
+            if (info.r == -512 || info.r == 512) score += 1000;
+            if (info.w == 7 || info.w == -8) score += 2000;
+            if (phase == 0) score += 10 * info.w;
+            if (phase == 1) score -= 10 * info.w;
+            if (score > best_score) {
+              best_score = score;
+              best = idx;
+            }
+          }
+          b.d.idx[p][l] = uint8_t(best);
+          trial.step(2 * best - 15, set);
+        }
+      }
+      b.step();
+    }
   }
   b.set_mode(kModeQuiet);
   b.run(16);
@@ -1174,7 +1349,8 @@ struct Case {
 };
 
 const Case kCases[] = {
-    {"pam16_random", case_pam16_random},     {"tap_isolation", case_tap_isolation},
+    {"pam16_random", case_pam16_random},     {"partner_loss", case_partner_loss},
+    {"tap_isolation", case_tap_isolation},
     {"fold_corners", case_fold_corners},
     {"load_errors", case_load_errors},       {"load_blocked", case_load_blocked},
     {"reset_midstream", case_reset_midstream}, {"reset_ctrl_noise", case_reset_ctrl_noise},
@@ -1202,6 +1378,7 @@ int main(int argc, char** argv) {
     if (arg == "--case" && i + 1 < argc) only = argv[++i];
     else if (arg == "--seed" && i + 1 < argc) base = std::strtoull(argv[++i], nullptr, 0);
     else if (arg == "--watchdog" && i + 1 < argc) limit = std::strtoll(argv[++i], nullptr, 0);
+    else if (arg == "--case-dir" && i + 1 < argc) g_case_dir = argv[++i];
     else if (arg == "--list") {
       for (const Case& c : kCases) std::printf("%s.%s\n", kBuild, c.name);
       return 0;
@@ -1219,7 +1396,7 @@ int main(int argc, char** argv) {
       Bench bench(c.name, seed_of(c.name, base), limit, argc, argv);
       c.body(bench);
       errors = bench.errors;
-      if (errors) reason = std::to_string(errors) + " mismatches";
+      if (errors) reason = std::to_string(errors) + (errors == 1 ? " error" : " errors");
     } catch (const Watchdog& w) {
       errors = 1;
       reason = w.what();

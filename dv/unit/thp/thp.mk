@@ -15,7 +15,7 @@ THP_TB     = $(THP_DIR)/tb_thp.cpp $(THP_DIR)/thp_unit_model.cpp \
              $(REPO_ROOT)/dv/model/thp_model.cpp $(REPO_ROOT)/dv/model/thp_ref.cpp
 THP_VFLAGS = --cc --exe --build -j $(THP_JOBS) --top-module dk_thp --assert \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-             +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/wrap \
+             +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/wrap -y $(RTL_DIR)/cbus \
              -CFLAGS "-O1 -std=c++17 -I$(REPO_ROOT)/dv/model -I$(THP_DIR)"
 
 .PHONY: build-thp test-thp
@@ -30,4 +30,5 @@ build-thp:
 
 test-thp: build-thp
 	$(PYTHON) $(THP_DIR)/run_thp.py --known $(REPO_ROOT)/dv/tests/known_fail.txt \
+	  --case-dir $(REPO_ROOT)/dv/tests/cases \
 	  $(BUILD_DIR)/thp_full/Vdk_thp $(BUILD_DIR)/thp_ap/Vdk_thp

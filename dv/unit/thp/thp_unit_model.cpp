@@ -164,7 +164,7 @@ void ThpUnit::clock(const ThpIn& in) {
           Coverage& cov = cov_[l];
           if (info.r == -512) cov.r_low++;
           if (info.r == 512) cov.r_high++;
-          if ((info.u & 0x1FFF) == 0x1000) cov.tie++;
+          if ((info.u & 0x7FFFF) == 0x40000) cov.tie++;
           if (info.w == 7) cov.w_max++;
           if (info.w == -8) cov.w_min++;
         } else {

@@ -1,0 +1,585 @@
+#!/usr/bin/env python3
+# ============================================================================
+# adapt_model.py : double-precision model of the adaptive receiver
+# ============================================================================
+
+import argparse
+import os
+import sys
+import time
+from dataclasses import dataclass, field
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import common as cm
+import ref_model
+
+# ============================================================================
+# Constants
+# ============================================================================
+
+QUIET, TRAIN, DATA = 1, 2, 3
+OFF_PHASE, HOLD, QSET, QCAN, TSET, TADP, DTRK = range(7)
+BLOCKS      = 8
+DFE_TAPS    = 48
+PAM2_CODE   = 288
+ADC_MIN     = -512
+ADC_MAX     = 511
+MSE_SHIFT   = 11
+SNR_WINDOW  = 8192       # symbols per pair at the end of DATA
+
+PERIOD = {(False, "10g"): 1, (False, "5g"): 2, (False, "2g5"): 4,
+          (True, "5g"): 1, (True, "2g5"): 2}
+
+
+# ============================================================================
+# Register settings
+# ============================================================================
+
+@dataclass
+class Settings:
+    canc_q:       int = 7
+    canc_t:       int = 10
+    canc_d:       int = 10
+    ffe_start:    int = 8
+    ffe_floor:    int = 11
+    dfe_shift:    int = 6
+    holdoff:      int = 64
+    anneal:       int = 2048
+    q_settle:     int = 1024
+    t_settle:     int = 1024
+    ffe_init:     int = 0x4000
+    export_mse:   int = 0x400
+    export_dwell: int = 0x100
+
+    def words(self):
+        return {
+            "CANC_STEP":    self.canc_q | self.canc_t << 8 | self.canc_d << 16,
+            "FFE_STEP":     self.ffe_start | self.ffe_floor << 8 | self.dfe_shift << 16,
+            "SCHED_HOLD":   self.holdoff | self.anneal << 16,
+            "SCHED_SETTLE": self.q_settle | self.t_settle << 16,
+            "FFE_INIT":     self.ffe_init & 0xFFFFF,
+            "EXPORT_MSE":   self.export_mse,
+            "EXPORT_DWELL": self.export_dwell,
+        }
+
+
+RESET_SETTINGS = Settings()
+
+# proposed register values, evaluated on every case of the reference file
+PROPOSED = Settings(canc_q=6, canc_t=12, canc_d=13, ffe_start=8, ffe_floor=11, dfe_shift=5,
+                    holdoff=64, anneal=4096, q_settle=256, t_settle=256, ffe_init=0x4000,
+                    export_mse=0xC00, export_dwell=0x800)
+
+
+@dataclass
+class Plan:
+    quiet: int = 30000       # vectors in each mode
+    train: int = 40000
+    data:  int = 16000
+
+
+@dataclass
+class Options:
+    ap_build:         bool = False
+    noise:            bool = False
+    seed:             int = 1
+    phase:            tuple = (0, 0, 0, 0)   # sampling phase codes per pair
+    regressor_shift:  int = 0                # canceller regressor moved by this many symbols
+    pair_taps_rule:   bool = True            # taps 5 and 7 move together in DATA
+    trace_every:      int = 0                # vectors between trace points, 0 for none
+    preset_canceller: bool = False           # start from the case's fixed canceller words
+    preset_equalizer: bool = False           # case FFE from the start, case precoder in DATA
+
+
+@dataclass
+class Result:
+    snr:          np.ndarray = None
+    residual:     np.ndarray = None
+    exported:     bool = False
+    export_vector: int = -1
+    export_taps:  np.ndarray = None
+    ffe:          np.ndarray = None
+    dfe:          np.ndarray = None
+    echo:         np.ndarray = None
+    mse_train:    np.ndarray = None
+    limited:      int = 0
+    trace:        list = field(default_factory=list)
+
+
+# ============================================================================
+# Channel on the symbol grid
+# ============================================================================
+
+def rnd(value, shift):
+    """Shift rounded half up, as every stored update is formed."""
+    return np.floor(value / 2.0**shift + 0.5)
+
+
+def symbol_response(response, case, phase):
+    first, taps = cm.symbol_taps(response, case.lead, case.osr, phase)
+    return first, taps
+
+
+def channel_out(codes, response, case, phase):
+    first, taps = symbol_response(response, case, phase)
+    return cm.apply_taps(codes.astype(float), first, taps)
+
+
+# ============================================================================
+# Schedule
+# ============================================================================
+
+class Schedule:
+    """Phase seen by the updates of every vector.
+
+    A phase applies from the cycle after the strobe that enters it, and a
+    unit reads it when it writes an update, about 20 clocks after the ADC
+    strobe, so vector w sees the phase entered by the strobe of w + lag.
+    """
+
+    def __init__(self, settings, modes, lag):
+        self.s = settings
+        count = len(modes)
+        after = np.zeros(count, dtype=np.int64)
+        starts = np.full(count, -1, dtype=np.int64)
+        self.enter_tset = np.zeros(count, dtype=bool)
+        phase, timer, previous, start = OFF_PHASE, 0, 0, -1
+        for w in range(count):
+            mode = modes[w]
+            if mode != previous:
+                phase, timer = (OFF_PHASE if mode == 0 else HOLD), 0
+            elif phase in (HOLD, QSET, TSET):
+                bound = {HOLD: self.s.holdoff, QSET: self.s.q_settle, TSET: self.s.t_settle}[phase]
+                if timer + 1 >= max(1, bound):
+                    timer = 0
+                    if phase == HOLD:
+                        phase = {QUIET: QSET, TRAIN: TSET, DATA: DTRK}[mode]
+                        self.enter_tset[w] = phase == TSET
+                    elif phase == QSET:
+                        phase = QCAN
+                    else:
+                        phase = TADP
+                        start = w + 1
+                else:
+                    timer += 1
+            after[w] = phase
+            starts[w] = start
+            previous = mode
+        index = np.minimum(np.arange(count) + lag, count - 1)
+        self.phase = after[index]
+        self.tadp_start = starts[index] - lag
+
+    def anneal(self, w):
+        """FFE shift A of vector w in TADP."""
+        start = self.tadp_start[w]
+        steps = (w - start) // max(1, self.s.anneal)
+        return min(self.s.ffe_floor, self.s.ffe_start + steps) if self.s.ffe_start < self.s.ffe_floor \
+            else self.s.ffe_start
+
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+def simulate(case, rate, settings, plan, opts):
+    ap = opts.ap_build
+    lanes = 1 if ap else 2
+    period = PERIOD[(ap, rate)]
+    log_period = int(np.log2(period))
+    echo_taps = cm.ECHO_TAPS[ap]
+    next_taps = cm.NEXT_TAPS[ap]
+    adj_vectors = 23 if lanes == 1 else 12
+    rng = np.random.default_rng(opts.seed)
+
+    modes = np.concatenate([np.full(plan.quiet, QUIET), np.full(plan.train, TRAIN),
+                            np.full(plan.data, DATA)]).astype(np.int64)
+    sched = Schedule(settings, modes, -(-20 // period))
+    vectors = len(modes)
+    count = vectors * lanes
+    sym_mode = np.repeat(modes, lanes)
+    data_start = (plan.quiet + plan.train) * lanes
+
+    # own transmit codes
+    own = np.where(rng.integers(0, 2, size=(cm.PAIRS, count)) == 1, PAM2_CODE, -PAM2_CODE).astype(np.int64)
+    levels = 2.0 * rng.integers(0, 16, size=(cm.PAIRS, count - data_start)) - 15.0
+    taps_own = np.array([case.thp[p] / 8192.0 for p in range(cm.PAIRS)])
+    own[:, data_start:] = ref_model.precode(levels, taps_own)
+    own[:, sym_mode == 0] = 0
+
+    # partner codes before DATA
+    partner = np.zeros((cm.PAIRS, count), dtype=np.int64)
+    train = sym_mode == TRAIN
+    bits = rng.integers(0, 16, size=(cm.PAIRS, count))
+    partner[:, train] = np.where((bits[:, train] & 1) == 1, PAM2_CODE, -PAM2_CODE)
+    partner_index = bits
+    white = rng.standard_normal((cm.PAIRS, count)) * (case.noise if opts.noise else 0.0)
+
+    # echo and NEXT at the ADC, then everything but the far end
+    near = np.zeros((cm.PAIRS, count))
+    echo_adc = np.zeros((cm.PAIRS, count))
+    for p in range(cm.PAIRS):
+        echo_adc[p] = channel_out(own[p], case.echo[p], case, opts.phase[p])
+        near[p] = echo_adc[p].copy()
+        for a in cm.others(p):
+            near[p] += channel_out(own[a], case.next[(p, a)], case, opts.phase[p])
+    far = np.zeros((cm.PAIRS, count))
+    for p in range(cm.PAIRS):
+        far[p] = channel_out(partner[p], case.cable[p], case, opts.phase[p])
+
+    def adc(lo, hi):
+        return np.clip(np.floor(far[:, lo:hi] + near[:, lo:hi] + white[:, lo:hi] + 0.5), ADC_MIN, ADC_MAX)
+
+    samples = adc(0, count)
+
+    # regressor windows, own codes padded for history and look-ahead
+    pad_e = np.concatenate([np.zeros((cm.PAIRS, echo_taps)), own.astype(float),
+                            np.zeros((cm.PAIRS, 16))], axis=1)
+    pad_n = np.concatenate([np.zeros((cm.PAIRS, next_taps)), own.astype(float),
+                            np.zeros((cm.PAIRS, 16))], axis=1)
+    win_e = sliding_window_view(pad_e, echo_taps, axis=1)
+    win_n = sliding_window_view(pad_n, next_taps, axis=1)
+    aggressor = np.array([cm.others(p) for p in range(cm.PAIRS)])
+
+    def regress(win, taps, lo, hi, shift=0):
+        # row i holds x[lo + i + 6 - k] for k = 0 .. taps-1
+        start = lo + cm.CANC_LEAD + 1 + shift
+        return win[:, start:hi + cm.CANC_LEAD + 1 + shift, ::-1]
+
+    block_e = np.arange(echo_taps) // (echo_taps // BLOCKS)
+    block_n = np.arange(next_taps) // (next_taps // BLOCKS)
+
+    # state, in the stored units of the coefficient bus
+    w_echo = np.zeros((cm.PAIRS, echo_taps))
+    w_next = np.zeros((cm.PAIRS, 3, next_taps))
+    w_ffe = np.zeros((cm.PAIRS, cm.FFE_TAPS))
+    if opts.preset_canceller:
+        for p in range(cm.PAIRS):
+            w_echo[p] = case.echo_taps(p, echo_taps) * 256.0
+            for j in range(3):
+                w_next[p, j] = case.next_taps(p, j, next_taps) * 256.0
+    w_dfe = np.zeros((cm.PAIRS, DFE_TAPS))
+    canc = np.zeros((cm.PAIRS, count + cm.FFE_TAPS))      # C, with 24 leading zeros
+    err = np.zeros((cm.PAIRS, count + cm.FFE_TAPS))       # err, 24 trailing zeros
+    soft = np.zeros((cm.PAIRS, count))
+    sign = np.zeros((cm.PAIRS, count + DFE_TAPS))         # s, with 48 leading zeros
+    mse = np.zeros(cm.PAIRS)
+    dwell = 0
+    export_taps = None
+    export_vector = -1
+    limited = 0
+    adjoint_next = 0                                      # next vector for the adjoint error
+    result = Result()
+    decay = 1.0 - 2.0 ** -MSE_SHIFT
+
+    # update delays in vectors, from the write cycle to the first vector that reads it
+    delay_ffe = -(-15 // period)
+    delay_dfe = -(-4 // period)
+    delay_quiet = -(-11 // period)
+    delay_adjoint = -(-27 // period)
+    pending = []
+
+    def post(landing, target, delta):
+        pending.append((landing, target, delta))
+
+    block_vectors = 8
+    w = 0
+    while w < vectors:
+        keep = []
+        for landing, target, delta in pending:
+            if landing <= w:
+                target += delta
+            else:
+                keep.append((landing, target, delta))
+        pending = keep
+        hi_w = min(vectors, w + block_vectors)
+        # one mode and phase per block
+        for cut in range(w + 1, hi_w):
+            if modes[cut] != modes[w] or sched.phase[cut] != sched.phase[w] or sched.enter_tset[cut - 1]:
+                hi_w = cut
+                break
+        lo, hi = w * lanes, hi_w * lanes
+        mode = modes[w]
+        phase = sched.phase[w]
+
+        # partner switches to its precoder at DATA entry with the exported set
+        if lo == data_start:
+            if opts.preset_equalizer:
+                export_taps = np.array([case.thp[p] for p in range(cm.PAIRS)], dtype=np.int64)
+            if export_taps is None:
+                export_taps = np.zeros((cm.PAIRS, DFE_TAPS), dtype=np.int64)
+            result.exported = export_vector >= 0
+            result.export_taps = export_taps.copy()
+            data_levels = 2.0 * (partner_index[:, data_start:]) - 15.0
+            partner[:, data_start:] = ref_model.precode(data_levels, export_taps / 8192.0)
+            for p in range(cm.PAIRS):
+                far[p] = channel_out(partner[p], case.cable[p], case, opts.phase[p])
+            samples[:, data_start:] = adc(data_start, count)
+
+        # canceller output
+        reg_e = regress(win_e, echo_taps, lo, hi)
+        reg_n = regress(win_n, next_taps, lo, hi)[aggressor]
+        replica = np.einsum("plk,pk->pl", reg_e, w_echo) + np.einsum("pjlk,pjk->pl", reg_n, w_next)
+        c_block = 16.0 * samples[:, lo:hi] - replica / 2.0**20
+        canc[:, cm.FFE_TAPS + lo:cm.FFE_TAPS + hi] = c_block
+
+        # FFE
+        c_win = sliding_window_view(canc[:, lo + 1:cm.FFE_TAPS + hi], cm.FFE_TAPS, axis=1)[:, :, ::-1]
+        y = np.einsum("plk,pk->pl", c_win, w_ffe) / 2.0**28 * 128.0
+
+        # DFE and slicer, units of 1/128 level
+        if mode == TRAIN:
+            q = np.empty_like(y)
+            d = np.empty_like(y)
+            bd = w_dfe[:, ::-1] * 9.0 / 2.0**14
+            for i in range(hi - lo):
+                n = lo + i
+                r = np.einsum("pk,pk->p", bd, sign[:, n:n + DFE_TAPS])
+                q[:, i] = np.clip(y[:, i] - r, -2048.0, 2047.0)
+                d[:, i] = np.where(q[:, i] >= 0, 9.0, -9.0)
+                sign[:, n + DFE_TAPS] = np.sign(d[:, i])
+        elif mode == DATA:
+            q = y - 4096.0 * np.floor((y + 2048.0) / 4096.0)
+            d = 2.0 * np.floor(q / 256.0) + 1.0
+        else:
+            q = np.clip(y, -2048.0, 2047.0)
+            d = np.where(q >= 0, 9.0, -9.0)
+            sign[:, lo + DFE_TAPS:hi + DFE_TAPS] = np.sign(d)
+        e = q - 128.0 * d
+        soft[:, lo:hi] = q
+        err[:, lo:hi] = e
+
+        # MSE estimate over TRAIN and DATA
+        if mode in (TRAIN, DATA):
+            v = 256.0 * np.clip(e, -2048.0, 2047.0) ** 2
+            span = hi - lo
+            weight = (1.0 - decay) * decay ** np.arange(span - 1, -1, -1)
+            mse = decay ** span * mse + v @ weight
+
+        # FFE update
+        ffe_shift = None
+        if phase == TADP:
+            ffe_shift = sched.anneal(w)
+        elif phase == DTRK:
+            ffe_shift = settings.ffe_floor
+        if ffe_shift is not None:
+            count_v = hi_w - w
+            grad = np.einsum("pvl,pvlk->pvk", e.reshape(cm.PAIRS, count_v, lanes),
+                             c_win.reshape(cm.PAIRS, count_v, lanes, cm.FFE_TAPS))
+            step = rnd(grad, ffe_shift)
+            if mode == DATA and opts.pair_taps_rule:
+                mean = np.floor(0.5 * (step[:, :, 5] + step[:, :, 7]))
+                step[:, :, 5] = mean
+                step[:, :, 7] = mean
+            post(hi_w + delay_ffe, w_ffe, -step.sum(axis=1))
+
+        # DFE update until the export
+        if phase == TADP and export_vector < 0:
+            s_win = sliding_window_view(sign[:, lo:hi + DFE_TAPS - 1], DFE_TAPS, axis=1)[:, :, ::-1]
+            count_v = hi_w - w
+            grad = np.einsum("pvl,pvlk->pvk", e.reshape(cm.PAIRS, count_v, lanes),
+                             s_win.reshape(cm.PAIRS, count_v, lanes, DFE_TAPS))
+            post(hi_w + delay_dfe, w_dfe, rnd(64.0 * grad, settings.dfe_shift).sum(axis=1))
+
+        # canceller error vectors of this block, with their round-robin blocks
+        source = None
+        if phase == QCAN:
+            source = (w, hi_w, c_block, settings.canc_q)
+        elif phase in (TADP, DTRK):
+            ready = hi_w - adj_vectors
+            first = max(adjoint_next, 0)
+            if ready > first:
+                a_lo, a_hi = first * lanes, ready * lanes
+                e_win = sliding_window_view(err[:, a_lo:a_hi + cm.FFE_TAPS - 1], cm.FFE_TAPS, axis=1)
+                fa = w_ffe / 2.0**12
+                ef = np.clip(rnd(np.einsum("plk,pk->pl", e_win, np.floor(fa)), 8), -32768.0, 32767.0)
+                valid = np.repeat(modes[first:ready] >= TRAIN, lanes)
+                ef = ef * valid
+                shift = settings.canc_t if phase == TADP else settings.canc_d
+                source = (first, ready, ef, shift)
+                adjoint_next = ready
+        if phase not in (TADP, DTRK):
+            adjoint_next = hi_w
+
+        if source is not None:
+            v_lo, v_hi, ec, shift = source
+            shift += log_period
+            rows = (v_hi - v_lo) * lanes
+            owner = np.repeat(np.arange(v_lo, v_hi), lanes)
+            mask = np.zeros((rows, BLOCKS))
+            for i in range(period):
+                mask[np.arange(rows), (owner * period + i) % BLOCKS] = 1.0
+            s_lo, s_hi = v_lo * lanes, v_hi * lanes
+            reg_e = regress(win_e, echo_taps, s_lo, s_hi, opts.regressor_shift)
+            reg_n = regress(win_n, next_taps, s_lo, s_hi, opts.regressor_shift)[aggressor]
+            count_v = v_hi - v_lo
+            ec_v = ec.reshape(cm.PAIRS, count_v, lanes)
+            g_e = np.einsum("pvl,pvlk->pvk", ec_v, reg_e.reshape(cm.PAIRS, count_v, lanes, echo_taps))
+            g_n = np.einsum("pvl,pjvlk->pjvk", ec_v, reg_n.reshape(cm.PAIRS, 3, count_v, lanes, next_taps))
+            # each vector updates only the taps of its own round-robin blocks
+            vector_mask = mask.reshape(count_v, lanes, BLOCKS)[:, 0, :]
+            mask_e = vector_mask[:, block_e]
+            mask_n = vector_mask[:, block_n]
+            landing = hi_w + (delay_quiet if phase == QCAN else delay_adjoint)
+            post(landing, w_echo, (rnd(g_e, shift) * mask_e[None]).sum(axis=1))
+            post(landing, w_next, (rnd(g_n, shift) * mask_n[None, None]).sum(axis=2))
+
+        # initialization at the strobe that enters TSET
+        if sched.enter_tset[hi_w - 1]:
+            w_ffe[:] = 0.0
+            w_ffe[:, cm.FFE_CURSOR] = settings.ffe_init * 256.0
+            w_dfe[:] = 0.0
+            pending = [item for item in pending if item[1] is not w_ffe and item[1] is not w_dfe]
+            if opts.preset_equalizer:
+                w_ffe[:] = np.array([case.ffe_taps(p) for p in range(cm.PAIRS)]) * 256.0
+
+        # export trigger, checked per block
+        if phase == TADP and export_vector < 0 and sched.anneal(w) == settings.ffe_floor:
+            if np.all(np.floor(mse / 256.0) < settings.export_mse):
+                dwell += hi_w - w
+                if dwell >= settings.export_dwell:
+                    export_vector = hi_w
+                    export_taps = np.floor(w_dfe / 256.0).astype(np.int64)
+                    over = np.abs(export_taps[:, 0]) > 16383
+                    limited = int(np.sum(over))
+                    export_taps[:, 0] = np.clip(export_taps[:, 0], -16383, 16383)
+            else:
+                dwell = 0
+
+        if mode == TRAIN:
+            result.mse_train = mse / 256.0 / 16384.0
+        if opts.trace_every and (hi_w // opts.trace_every) != (w // opts.trace_every):
+            span = slice(max(0, hi - 1024), hi)
+            power = np.mean((err[:, span] / 128.0) ** 2, axis=1)
+            resid = np.mean((canc[:, cm.FFE_TAPS + span.start:cm.FFE_TAPS + span.stop] / 16.0) ** 2, axis=1)
+            result.trace.append((hi_w, int(mode), int(phase), 10.0 * np.log10(85.0 / np.maximum(power, 1e-12)),
+                                 10.0 * np.log10(np.maximum(resid, 1e-12))))
+        w = hi_w
+
+    # steady-state slicer SNR over the end of DATA
+    span = slice(count - min(SNR_WINDOW, count - data_start), count)
+    power = np.mean((err[:, span] / 128.0) ** 2, axis=1)
+    result.snr = 10.0 * np.log10(85.0 / power)
+
+    # echo and NEXT residual with the final coefficients
+    lo = count - min(SNR_WINDOW, count - data_start)
+    reg_e = regress(win_e, echo_taps, lo, count)
+    reg_n = regress(win_n, next_taps, lo, count)[aggressor]
+    replica = (np.einsum("plk,pk->pl", reg_e, w_echo) + np.einsum("pjlk,pjk->pl", reg_n, w_next)) / 2.0**24
+    residual = near[:, lo:count] - replica
+    result.residual = 10.0 * np.log10(np.mean(echo_adc[:, lo:count] ** 2, axis=1)
+                                      / np.mean(residual ** 2, axis=1))
+    result.export_vector = export_vector
+    result.limited = limited
+    result.ffe = w_ffe.copy()
+    result.dfe = w_dfe.copy()
+    result.echo = w_echo.copy()
+    return result
+
+
+# ============================================================================
+# Reference file
+# ============================================================================
+
+HEADER = "# generated by dv/py/adapt_model.py, do not edit"
+BUILD_RATES = ((False, "10g"), (False, "5g"), (False, "2g5"), (True, "5g"), (True, "2g5"))
+
+
+PHASES = tuple(range(-64, 65, 16))
+
+
+def reference_job(job):
+    length, rate, ap, noisy, case_dir, settings, plan, phase, _ = job
+    case = cm.read_case(os.path.join(case_dir, f"ch_{length}m_{rate}.txt"))
+    res = simulate(case, rate, settings, plan, Options(ap_build=ap, noise=noisy, seed=length + 7,
+                                                       phase=(phase,) * cm.PAIRS))
+    return job, res
+
+
+def build_plan(plan, ap):
+    # the same number of symbols in both builds
+    scale = 2 if ap else 1
+    return Plan(plan.quiet * scale, plan.train * scale, plan.data * scale)
+
+
+def write_reference(path, case_dir, settings, plan, jobs_max):
+    from concurrent.futures import ProcessPoolExecutor
+    jobs = [(length, rate, ap, noisy, case_dir, settings, build_plan(plan, ap), 0, False)
+            for ap, rate in BUILD_RATES for length in (30, 55, 100) for noisy in (False, True)]
+    jobs += [(30, "10g", False, False, case_dir, settings, plan, phase, True) for phase in PHASES]
+    words = settings.words()
+    lines = [HEADER,
+             "# settings: CANC_STEP FFE_STEP SCHED_HOLD SCHED_SETTLE FFE_INIT EXPORT_MSE EXPORT_DWELL",
+             "settings " + " ".join(f"0x{words[k]:08X}" for k in
+                                    ("CANC_STEP", "FFE_STEP", "SCHED_HOLD", "SCHED_SETTLE",
+                                     "FFE_INIT", "EXPORT_MSE", "EXPORT_DWELL")),
+             "# ref: length rate build noise quiet train data snr[4] residual[4] export_vector",
+             "# phase: sampling phase code, snr[4] of the 30 m 10G full noise-free case"]
+    with ProcessPoolExecutor(jobs_max) as pool:
+        for job, res in pool.map(reference_job, jobs):
+            length, rate, ap, noisy = job[:4]
+            if job[-1]:
+                lines.append(f"phase {job[-2]} " + " ".join(f"{v:.2f}" for v in res.snr))
+                print(lines[-1], flush=True)
+                continue
+            used = job[6]
+            lines.append(f"ref {length} {rate} {'ap' if ap else 'full'} {'noisy' if noisy else 'clean'} "
+                         f"{used.quiet} {used.train} {used.data} "
+                         + " ".join(f"{v:.2f}" for v in res.snr) + " "
+                         + " ".join(f"{v:.1f}" for v in res.residual) + f" {res.export_vector}")
+            print(lines[-1], flush=True)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+# ============================================================================
+# Command line
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="adaptive receiver on a channel case")
+    parser.add_argument("--case", help="one case file to run")
+    parser.add_argument("--generate", help="write the reference file of every case here")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--rate", default=None)
+    parser.add_argument("--ap", action="store_true")
+    parser.add_argument("--noise", action="store_true")
+    parser.add_argument("--reset-values", action="store_true", help="registers at their reset values")
+    parser.add_argument("--quiet", type=int, default=Plan.quiet)
+    parser.add_argument("--train", type=int, default=Plan.train)
+    parser.add_argument("--data", type=int, default=Plan.data)
+    parser.add_argument("--shift", type=int, default=0, help="canceller regressor offset in symbols")
+    parser.add_argument("--trace", type=int, default=0)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    settings = RESET_SETTINGS if args.reset_values else PROPOSED
+    plan = Plan(args.quiet, args.train, args.data)
+    start = time.time()
+    if args.generate:
+        case_dir = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+        write_reference(args.generate, case_dir, settings, plan, args.jobs)
+        print(f"{time.time() - start:.1f} s")
+        return
+    if not args.case:
+        parser.error("--case or --generate is needed")
+
+    case = cm.read_case(args.case)
+    rate = args.rate or os.path.basename(args.case).split("_")[-1].split(".")[0]
+    opts = Options(ap_build=args.ap, noise=args.noise, seed=args.seed, regressor_shift=args.shift,
+                   trace_every=args.trace)
+    res = simulate(case, rate, settings, plan, opts)
+    for point in res.trace:
+        print("vector %6d mode %d phase %d snr %s  C %s" % (point[0], point[1], point[2],
+              " ".join(f"{v:6.2f}" for v in point[3]), " ".join(f"{v:6.1f}" for v in point[4])))
+    print(f"exported {res.exported} at vector {res.export_vector}, limited {res.limited}")
+    for p in range(cm.PAIRS):
+        print(f"pair {p}  snr {res.snr[p]:6.2f} dB  residual {res.residual[p]:6.1f} dB"
+              f"  b1 {res.export_taps[p][0] / 8192.0:6.3f}")
+    print(f"{time.time() - start:.1f} s")
+
+
+if __name__ == "__main__":
+    main()
