@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test mutants syn-thp clean
+.PHONY: all lint elab test mutants synth syn-thp clean
 
 all: lint elab test
 
@@ -44,7 +44,7 @@ elab-%:
 -include dv/tb/tb.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
-test: test-thp
+test: test-model test-thp
 	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================
@@ -57,6 +57,9 @@ mutants:
 # ============================================================================
 # Synthesis
 # ============================================================================
+
+synth:
+	bash syn/synth.sh
 
 syn-thp:
 	bash syn/run_unit.sh thp

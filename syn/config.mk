@@ -5,7 +5,7 @@
 UNIT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 UNIT_REPO    := $(abspath $(UNIT_SYN_DIR)/..)
 
-# unit: rxcond, slicer, timing, regs, ffe or canc_fir
+# unit: rxcond, echo, next, ffe, dfe, slicer, timing, super, regs or canc_fir
 UNIT         ?= rxcond
 UNIT_AP      ?= 0
 UNIT_TAPS    ?= 16

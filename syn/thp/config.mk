@@ -15,6 +15,7 @@ export DESIGN_NAME          = $(THP_TOP)
 export DESIGN_NICKNAME      = $(THP_TOP)_ap$(THP_AP)
 
 export VERILOG_FILES        = $(THP_REPO)/rtl/pkg/dk_pkg.sv \
+                              $(THP_REPO)/rtl/cbus/dk_cbus_port.sv \
                               $(sort $(wildcard $(THP_REPO)/rtl/thp/*.sv))
 export VERILOG_INCLUDE_DIRS = $(THP_REPO)/rtl/pkg
 export SDC_FILE             = $(THP_REPO)/syn/constraint.sdc
