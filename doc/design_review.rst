@@ -59,8 +59,8 @@ The table below lists the findings of the first review.
    * - R7
      - moderate
      - Canceller regressor aligned to FFE tap 0 in TRAIN and DATA.
-     - The error delay includes the fixed FFE cursor (tap 6). The history is sized for it.
-     - Not built yet (adaptation). History length sized for it
+     - The regressor is taken at the full error delay, which includes the adjoint filter over all 24 FFE taps and the fixed cursor (tap 6). The history is sized for the largest delay of each build.
+     - Adaptive tests compared bit for bit with the model, whose regressor index follows the specification; with the regressor moved by one symbol the NumPy model's QUIET training diverges (residual below 0 dB), so the 45 dB residual check of ``adapt_100m_2g5`` fails on it
    * - R8
      - moderate
      - One DAC delay in clocks misses the leading echo at 2.5G.
@@ -74,13 +74,13 @@ The table below lists the findings of the first review.
    * - R10
      - moderate
      - A bus write to a precoder tap in DATA changed the live tap but not the look-ahead operands.
-     - Bus writes go to the shadow set and take effect at the next    ` DATA entry.
-     - `test-thp`` (shadow write in DATA)
+     - Bus writes go to the shadow set and take effect at the next DATA entry.
+     - ``test-thp`` (shadow write in DATA)
    * - R11
      - moderate
      - The DFE kept adapting after export. A mode change during export had no outcome.
-     - DFE frozen from the first export word. Export aborted on a mode change or reset.
-     - Not built yet (DFE, supervisor)
+     - DFE updates dropped from the export start until TRAIN is left. Export aborted on a mode change or reset, with a status bit and an interrupt for the mode change.
+     - ``export_taps_hold``, ``export_abort_quiet``, ``export_abort_off``, ``export_abort_reset``, ``export_backpressure``
    * - R12
      - moderate
      - ``adc_valid_i`` stuck low on one pair froze all loops with no failure reported.
@@ -89,8 +89,8 @@ The table below lists the findings of the first review.
    * - R13
      - moderate
      - Early, double and missing fast-retrain acknowledges had no outcome.
-     - Acknowledge counted only while the request is high.            N
-     - ot built yet (supervisor)
+     - Acknowledge counted only while the request is high. The first drops the request, later ones are ignored and counted. A mode change out of DATA aborts recovery.
+     - Not built yet (supervisor)
    * - R14
      - moderate
      - A duplicate load word stood in for a missing tap.
@@ -99,8 +99,8 @@ The table below lists the findings of the first review.
    * - R15
      - moderate
      - A full-scale impulse burst saturates the FFE and trips the saturation-rate rule.
-     - Saturation events are counted on every sample. Keeping those   N of flagged samples out of the rule belongs to the supervisor.
-     - ot built yet (supervisor)
+     - Saturation events are counted on every sample. Keeping those of flagged samples out of the rule belongs to the supervisor.
+     - Not built yet (supervisor)
    * - R16
      - moderate
      - Layout of the ap build at reduced taps is still about 570,000 cells.
@@ -126,12 +126,12 @@ against the design as built.
      - serious
      - At 26 dB slicer SNR a diverged FFE raises the folded slicer's MSE only to 1/3 (2.4 dB), below a 3 dB divergence ratio, so the link stays up with random decisions.
      - The absolute MSE ceiling applies at all times, to divergence detection and to snapshot promotion, and its register is limited to 0.28 level squared.
-     - Not built yet (supervisor). Rule in the Interface Specification, section 13. Case in the test plan
+     - Not built yet (supervisor). Rule in the Interface Specification, section 14. Case in the test plan
    * - S2
      - moderate
      - Echo and NEXT updates after the FFE are scaled by the FFE response relative to its cursor, which can be negative, so the cancellers drift at those frequencies.
      - The canceller update error is filtered with the time-reversed FFE taps (adjoint LMS). The history is longer by that delay.
-     - Not built yet (adaptation). Rule in section 13. Case in the test plan
+     - Built. ``adapt_drift`` (``make test-long``) has no channel yet whose trained FFE shows a negative response, so the case is not exercised (Disko-DSP Known Issues)
    * - S3
      - serious
      - A permitted phase movement of one symbol puts the leading echo of a newer symbol outside the canceller window.
@@ -141,14 +141,112 @@ against the design as built.
      - moderate
      - In DATA an adaptive FFE follows a slow phase drift, so the detector loses its restoring force and the phase wanders.
      - In DATA the FFE taps beside the cursor keep their difference from the end of training. Both models follow the same rule.
-     - Not built yet (adaptation). Rule in section 13. Case in the test plan
+     - Built and compared bit for bit in every DATA phase of the adaptive tests. ``adapt_wander`` (``make test-long``) measures the phase and the FFE centroid
    * - S5
      - serious
      - The look-ahead set takes about 100 clocks to compute, but the first DATA symbols are due at once.
      - The look-ahead set is prepared in the shadow whenever a pair's shadow changes and is ready 64 clocks later. A DATA entry before then is treated as an incomplete set.
      - ``test-thp`` (entry 63 and 64 clocks after the last change)
 
-4 Budgets
+4 Review of the adaptation design
+=================================
+
+The adaptation, DFE, export and schedule rules of the Interface
+Specification, sections 12 and 13, were worked through with concrete cases
+before their RTL. The table below lists the faults found and their fixes.
+
+.. list-table:: Adaptation review
+   :header-rows: 1
+   :widths: 5 8 29 30 28
+
+   * - Ref
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - A1
+     - serious
+     - Without a DFE in training the FFE converges to a linear equalizer. In DATA the partner's precoder then puts its own output, not the symbol, at the slicer, and decision-directed tracking fails.
+     - The DFE trains with the FFE, and its taps are exported as the partner's precoder coefficients, so the FFE trained in TRAIN is the one DATA needs.
+     - ``adapt_30m_10g`` and the other adaptive tests through DATA
+   * - A2
+     - serious
+     - An FFE at all-zero coefficients never leaves zero under decision-directed LMS: the PAM2 decision of a zero output is constant and its error is uncorrelated with the regressors.
+     - The supervisor sets the FFE cursor tap to ``FFE_INIT`` and clears the DFE when TSET is entered.
+     - ``sched_phases``, adaptive tests
+   * - A3
+     - moderate
+     - Round-robin updates run per clock, so at 5G and 2.5G every tap is updated two and four times as often per symbol as at 10G.
+     - Each error vector is applied in exactly ``S`` cycles and the supervisor adds ``log2 S`` to the canceller step shift.
+     - ``adapt_rate_change``
+   * - A4
+     - moderate
+     - A held error vector reused on every clock keeps adapting on a stale error after the error stream stops.
+     - Each error vector is applied in the ``S`` cycles after its arrival only.
+     - Canceller assertions ``a_blocks_within_eight``, adaptive tests
+   * - A5
+     - moderate
+     - An export started in the trigger strobe needs a combinational freeze from ``dk_super`` into ``dk_dfe`` to stop that cycle's update.
+     - The export starts in the cycle after the trigger strobe, and the DFE update enable comes from a register.
+     - Export tests
+   * - A6
+     - moderate
+     - The canceller error source switched at a phase change inside QUIET while QUIET error vectors were still arriving.
+     - The error source follows the mode in every phase.
+     - Adaptive tests (assertion ``a_selection_stable``)
+   * - A7
+     - moderate
+     - The clamp of the DFE summing point was counted nowhere.
+     - It raises ``sat_dfe`` in the port cycle of its vector.
+     - ``sat_update_counts``
+
+5 Review of the landed code
+===========================
+
+A code review of the receive path, ``dk_thp``, ``dk_regs`` and the testbench
+as first landed found the cases below.
+
+.. list-table:: Code review
+   :header-rows: 1
+   :widths: 5 8 29 30 28
+
+   * - Ref
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - C1
+     - serious
+     - An APB access whose setup cycle fell in reset was never answered, so a master that started during reset hung the system bus.
+     - An access phase with no setup cycle seen out of reset is answered with PSLVERR in the second cycle out of reset.
+     - ``apb_reset_begun`` (access begun one, two and several cycles before reset ends), ``reset_held_apb``
+   * - C2
+     - moderate
+     - The slicer error reached the BLW saturation event of ``dk_rxcond`` and crossed into ``dk_regs`` without a register.
+     - The slicer hands the vector to the BLW loop one cycle before the port. The update and its event are formed there, and the event leaves from a register.
+     - ``loops_data``, ``sat_sources``
+   * - C3
+     - moderate
+     - The coefficient-bus holder logic was written again in every holder, and one loop-register pattern three times in ``dk_rxcond``.
+     - One bus port module (``dk_cbus_port``) in every holder and one loop-register module (``dk_loop_reg``).
+     - ``coef_rw``, ``coef_update_collision``, ``coef_collision_adapt``
+   * - C4
+     - minor
+     - Assertion labels followed two conventions.
+     - Every label is ``a_snake_case``.
+     - ``make lint``
+   * - C5
+     - moderate
+     - Only ``dk_thp`` had mutants.
+     - The shares of every unit with passing tests were drawn with the committed script. Their run did not finish before this release, so they are not yet in the table.
+     - Open (Disko-DSP Known Issues)
+   * - C6
+     - minor
+     - A self-test script planted faults in a model copy outside CI.
+     - Removed. The mutant table does that job.
+     - None needed
+
+6 Budgets
 =========
 
 The reviewers recomputed the budgets below and found them to close. The

@@ -250,32 +250,43 @@ Look-ahead coefficients, computed when the set is prepared (section 4.4)::
 and is not used.
 
 Recursion for symbol ``n`` with level ``a[n]``. ``X`` is the DAC code (units
-of 1/32), ``E`` the extended symbol (an integer), ``U`` the pre-fold sum in
-units of ``2^-18``, computed modulo ``2^27``::
+of 1/32), ``Xf`` the fed-back value (units of 1/2048), ``E`` the extended
+symbol (an integer) and ``U`` the pre-fold sum in units of ``2^-24``, computed
+modulo ``2^33``::
 
-   U[n]  = a[n] * 2^18 - (B1 * E[n-1]) * 2^5 + (N2 * E[n-2]) * 2^5
-           - sum(k = 2 .. 50) Ck * X[n-k]                       (mod 2^27)
-   R[n]  = (U[n] + 2^12) >>> 13                                  (14 bits, mod 2^14)
+   U[n]  = a[n] * 2^24 - (B1 * E[n-1]) * 2^11 + (N2 * E[n-2]) * 2^11
+           - sum(k = 2 .. 50) Ck * Xf[n-k]                      (mod 2^33)
+   R[n]  = (U[n] + 2^18) >>> 19                                  (14 bits, mod 2^14)
    X[n]  = R[n][9:0]                                             (two's complement)
    W[n]  = R[n][13:10] + R[n][9]                                 (4 bits, mod 16, two's complement)
    E[n]  = a[n] - 32 * W[n]
+   Rf[n] = (U[n] + 2^12) >>> 13                                  (20 bits, mod 2^20)
+   Xf[n] = Rf[n] - 2^16 * W[n]                                   (17 bits, two's complement)
 
 ``R`` is the pre-fold value rounded half up to the DAC grid. ``X`` is ``R``
 folded into [-16, 16), and ``W`` is the fold count with ``R = X + 1024 W``
-modulo ``2^14``. ``E`` is an exact 10-bit two's complement integer. Nothing in
-the precoder saturates: every sum is taken modulo the stated power of two.
+modulo ``2^14``. ``E`` is an exact 10-bit two's complement integer. ``Rf`` is
+the pre-fold value rounded half up to a grid 64 times finer than the DAC
+code, and ``Xf`` is ``Rf`` folded with the fold count of the DAC code, so
+``Xf = 64 * X + D`` with ``D = Rf - 64 * R`` in [-32, 32]. ``Xf`` lies in
+[-32800, 32736] and is the low 17 bits of ``Rf - 2^16 * W`` taken modulo
+``2^20``. Nothing in the precoder saturates: every sum is taken modulo the
+stated power of two.
 
-The recursion is exact THP, ``X(z) B(z) = E(z)`` up to the rounding error,
-whenever the fold count stays in [-8, 7]. That holds whenever
-``sum |bk| <= 12``. Two roundings perturb it, and both pass through
-``1 / N(z)``: the rounding of ``U`` to the DAC grid (at most 1/64 per symbol)
-and the rounding of the ``Ck`` (``|dk| <= 2^-14`` each, acting on codes of at
-most 16). The partner therefore sees ``x * b = e + err`` with
-``|err| <= sum |h| * (1/64 + 16 * sum |dk|)``, where ``h`` is the impulse
-response of ``1 / N(z)``. For ``|b1|`` near 2 the roots of ``N(z)`` approach
-the unit circle and this error grows (Disko-DSP Known Issues, section 3).
+The recursion is exact THP on the fed-back value, ``Xf(z) B(z) = E(z)`` up to
+the rounding error, whenever the fold count stays in [-8, 7]. That holds
+whenever ``sum |bk| <= 12``. Two roundings pass through ``1 / N(z)``: the
+rounding of ``U`` to the fine grid (at most ``2^-12`` level per symbol) and the
+rounding of the ``Ck`` (``|dk| <= 2^-14`` each, acting on values of at most
+16.02). The DAC code differs from ``Xf`` by at most 1/64 level, and this
+difference reaches the partner through ``B(z)`` only. The partner therefore
+sees ``x * b = e + err`` with
+``|err| <= sum |h| * (2^-12 + 16.02 * sum |dk|) + (1 + sum |bk|) / 64``,
+where ``h`` is the impulse response of ``1 / N(z)``. For ``|b1|`` near 2 the
+roots of ``N(z)`` approach the unit circle and the first term grows (Disko-DSP
+Known Issues, section 3).
 
-The precoder state (``X`` and ``E`` history) is zero after reset, at every
+The precoder state (``Xf`` and ``E`` history) is zero after reset, at every
 DATA entry and at a flush. Outside DATA it stays zero.
 
 4.3 Two symbols per strobe
@@ -390,8 +401,12 @@ TRAIN and DATA::
    S[l] = sat16(Z[l] - blw)
    BA  <= sat24(BA + ((sum over lanes err[l]) * 64 >>> BLW_SHIFT))
 
-Each loop reads its enable bit, shift and target in the cycle in which it
-writes its state (AGC ``c_adc + 3``, DC ``c_adc + 4``, BLW ``c_adc + 20``).
+Each loop reads its enable bit, shift, target and hold in the cycle in which
+it forms its update (AGC ``c_adc + 3``, DC ``c_adc + 4``, BLW ``c_adc + 19``).
+The BLW state is written at the end of ``c_adc + 20``. A bus write to ``BA``
+that lands at the end of ``c_adc + 19`` is included in the update, and one
+that lands at the end of ``c_adc + 20`` wins over it. An update whose cycle
+``c_adc + 20`` is a flush cycle is dropped.
 ``IMP_CFG`` is read in the ADC strobe cycle.
 
 ``S`` is the conditioned sample. ``>>>`` is an arithmetic shift (floor),
@@ -693,9 +708,16 @@ except:
   earliest (a ``COEF_CMD`` read issues its bus read in the cycle after the
   commit strobe).
 
-An access whose setup cycle falls while the block is in reset is never
-answered, so the master must begin its transfers in or after the first cycle
-out of reset. The access is decoded in its setup cycle (``psel_i`` high, ``penable_i``
+An access whose setup cycle falls while the block is in reset is not taken.
+A cycle out of reset with ``psel_i`` and ``penable_i`` high that belongs to no
+transfer whose setup cycle was seen out of reset (the access phase of a
+transfer begun in reset, for example) is answered in the next cycle with
+``pready_o`` and ``pslverr_o`` high, and the access has no effect. A transfer
+begun one or more cycles before the first cycle out of reset and held in its
+access phase therefore completes with an error in the second cycle out of
+reset, and no access waits forever.
+
+The access is decoded in its setup cycle (``psel_i`` high, ``penable_i``
 low), and ``prdata_o``, ``pslverr_o`` and ``pready_o`` come from registers.
 ``prdata_o`` carries the register value as it stood in the cycle before the
 completing cycle, and 0 for writes and errors. Outside a completing cycle it
@@ -703,6 +725,7 @@ is 0. ``pslverr_o`` is high in the completing cycle of
 an erroneous access, which has no other effect:
 
 * an unmapped address, read or write,
+* an access phase without a setup cycle out of reset,
 * a write to a read-only register,
 * a ``COEF_WDATA`` write while ``COEF_ADDR`` holds an unmapped word address,
 * a ``COEF_CMD`` read command while ``COEF_ADDR`` holds an unmapped word
@@ -884,6 +907,7 @@ The table below lists every error case and its outcome.
    Export tap 1 outside ``[-16383, 16383]``            Limited, counted, ``SUPER_STATUS.LIMITED``
    Unwrapped phase beyond the limit                    ``timing_loss``
    APB unmapped or illegal access                      ``pslverr_o``, no effect
+   APB access begun in reset and held                  ``pslverr_o`` in the second cycle out of reset, no effect
    ==================================================  ==============================================================
 
 11 Internal interfaces
@@ -930,13 +954,16 @@ supervisor (section 13) and reads its step shift from it in the cycle in which
 the update is written. ``rnd(v, s)`` is the shift rounded half up of section
 6.2. Each stored coefficient saturates at its stated width. A saturated
 update raises the unit's event (``sat_echo``, ``sat_next``, ``sat_ffe`` or
-``sat_dfe``), reported in the cycle after the update is written.
+``sat_dfe``), reported in the cycle after the update is written, also when a
+bus write or an initialization in the same cycle replaces the result.
 
 An update whose error comes from a flagged vector, or whose regressors include
 a sample of a flagged vector from the receive stream, is suppressed. The
 vectors that each update depends on are listed with it below. A flush clears
 every error and regressor history, so an update never uses a value from
-before the flush.
+before the flush, and an error vector whose window crosses a flush is never
+formed. Update events that fall in a flush cycle are dropped, while an
+initialization pulse in a flush cycle is applied.
 
 A bus write and an update that meet on one coefficient in one cycle resolve
 with the bus write winning (section 8.1). An initialization (section 13.3)
@@ -1009,7 +1036,11 @@ history of the canceller's own pair (echo) or aggressor ``q(j)`` (NEXT
 canceller ``j``), with ``x_q[m] = 0`` for symbols sent before the last reset or
 flush, and ``Sc`` the canceller step shift. The update is made when the
 canceller is enabled in cycle ``t``, the error vector comes from the selected
-source and is not flagged. The echo canceller and the three NEXT cancellers
+source and is not flagged. The source selection is also read in cycle
+``t - 2``, and an update whose selection changes in between is not made. The
+selection follows the mode, and the first error vector of a new mode arrives
+at least nine cycles after the change, so this rule never drops an update of
+the schedule. The echo canceller and the three NEXT cancellers
 of a pair use the same error vector and the same block index.
 
 Every tap of an enabled canceller is therefore updated within eight clocks
@@ -1033,7 +1064,10 @@ The slicer input of section 5.5 is then::
 was -9. It is 0 for symbols before the last reset or flush and for symbols of
 DATA vectors. In the other modes and with ``DFE_EN`` clear ``R[n] = 0``, so
 ``q = sat12(Yu) = sat12(Yr)`` as before. The taps used for vector ``w`` are
-read in cycle ``c_adc(w) + 15``. The DFE adds no latency.
+read in cycle ``c_adc(w) + 15`` and ``DFE_EN`` in cycle ``c_adc(w) + 16``.
+The DFE adds no latency. A clamp of ``q`` while ``R`` is applied raises
+``sat_dfe`` in cycle ``c_adc(w) + 20``, and the clamp of ``sat12(Yr)`` keeps
+raising ``sat_ffe`` as section 5.4 states.
 
 The update of a TRAIN vector ``w`` is::
 
@@ -1054,9 +1088,9 @@ partner as its precoder coefficients, 192 words in pair then tap order (pair
 tap. Tap 1 is limited to ``[-16383, 16383]`` (``|b1| < 2``). A limited tap
 increments ``EXPORT_LIMIT_CNT`` and sets ``SUPER_STATUS.LIMITED``.
 
-The export starts in a strobe cycle ``t0`` chosen by the supervisor (section
-13.4). From ``t0`` until a strobe samples a mode other than TRAIN, every DFE
-update is dropped. The first word is on the port from cycle ``t0 + 1``. A
+The export starts in the cycle ``t0`` after the strobe cycle in which the
+supervisor's trigger holds (section 13.4). From ``t0`` until a strobe samples
+a mode other than TRAIN, every DFE update is dropped. The first word is on the port from cycle ``t0 + 1``. A
 word transfers in a cycle with ``ex_valid_o`` and ``ex_ready_i`` high, and the
 next word is on the port in the following cycle, so an export takes 192 cycles
 under constant ready. While ``ex_valid_o`` is high and ``ex_ready_i`` low the
@@ -1070,8 +1104,18 @@ A strobe that samples a mode other than TRAIN during an export aborts it:
 and the ``EXPORT_ABORT`` event is reported. The partner has then seen a set
 without ``ex_last_o`` and must discard it. A reset ends an export at once, with
 every export output at its reset value. A reset clears the status bits like
-every other register, so the partner sees only the missing ``ex_last_o``. Both
-status bits are cleared when the next export starts.
+every other register, so the partner sees only the missing ``ex_last_o``.
+
+``ex_pair_o``, ``ex_tap_o``, ``ex_coef_o`` and ``ex_last_o`` are 0 whenever
+``ex_valid_o`` is low. ``SUPER_STATUS.ACTIVE`` equals ``ex_valid_o``. ``DONE`` and ``ABORTED`` are set
+at the end of the cycle in which their event is reported and cleared at the
+end of ``t0`` of the next export. ``LIMITED`` is cleared only by reset. A last
+word that transfers in a strobe cycle sampling another mode completes the
+export. When the strobe at ``t0`` samples another mode, the export aborts
+before its first word. An export continues across a flush, and its events are
+reported in a flush cycle too. The DFE stays frozen across such a flush until
+a strobe samples a mode other than TRAIN, so a second export in the new TADP
+sends the frozen taps.
 
 13 Supervisor
 =============
@@ -1134,11 +1178,13 @@ them per phase. ``run`` releases a loop's hold (the loop still needs its
    DTRK   -    run  run  run     adjoint, CANC_D  FFE_FLOOR    -
    =====  ===  ===  ===  ======  ===============  ===========  ==========
 
-The echo, NEXT, FFE and DFE updates also need their ``ADAPT_CTRL`` enable
-bits. The canceller step shift is the phase's ``CANC_*`` field plus
+The canceller error source is the QUIET source while the current mode is
+QUIET and the adjoint source otherwise, in every phase. The echo, NEXT, FFE
+and DFE updates also need their ``ADAPT_CTRL`` enable bits. The canceller step shift is the phase's ``CANC_*`` field plus
 ``log2 S`` of the current rate. ``A`` is set to ``FFE_START`` when TADP is
 entered and increments by one every ``ANNEAL`` strobes of TADP while it is
-below ``FFE_FLOOR``.
+below ``FFE_FLOOR``; the anneal timer counts only then. ``A`` keeps its value
+outside TADP (0 after reset) and ``SUPER_STATUS`` shows it.
 
 With ``ADAPT_CTRL.SCHED_EN`` clear the schedule still runs but drives no
 holds and no hold-off: every loop follows its ``CTRL`` bit alone, the
@@ -1162,12 +1208,21 @@ every DFE tap becomes 0.
 In TADP, with ``SCHED_EN`` and ``DFE_EN`` set, ``A`` equal to ``FFE_FLOOR``
 and no export started since TADP was entered, each strobe cycle counts a
 dwell counter ``D`` up when the ``MSE`` register of every pair is below
-``EXPORT_MSE`` and clears it otherwise. The export starts in the strobe cycle
-in which the condition holds and ``D + 1 >= EXPORT_DWELL``. One export is made
-per TADP phase. An aborted export is not retried until TRAIN is entered again.
+``EXPORT_MSE`` and clears it in every other strobe cycle, whichever condition
+fails. With ``FFE_START`` above ``FFE_FLOOR``, ``A`` never equals the floor and
+no export takes place. The trigger holds in a strobe cycle
+that samples TRAIN in which the condition holds and ``D + 1 >= EXPORT_DWELL``,
+and the export starts in the next cycle (section 12.6). One export is made
+per TADP phase, and no trigger is judged while an export runs. An aborted
+export is not retried until TRAIN is entered again.
+
+``ADAPT_CTRL`` and the step fields are live registers that the supervisor
+combines into its controls in the cycle of use (section 9.4). The
+initialization pulses use ``SCHED_EN``, ``FFE_EN`` and ``DFE_EN`` as they stand
+in the strobe cycle that enters TSET.
 
 14 Rules fixed for units not yet built
-=====================================
+======================================
 
 The checkpoint store and the recovery part of the supervisor are not built.
 ``fr_req_o`` is held at 0 and ``fr_ack_i`` is not used. The following rule is

@@ -6,7 +6,7 @@ Disko-DSP Known Issues
 ====================
 
 The units below are not built. The outputs that only they drive are held at
-their reset values, as the Interface Specification states in section 12.
+their reset values, as the Interface Specification states in section 14.
 
 .. list-table:: Units not built
    :header-rows: 1
@@ -14,37 +14,51 @@ their reset values, as the Interface Specification states in section 12.
 
    * - Unit
      - Effect
-   * - ``dk_dfe``
-     - No training-mode DFE. ``ex_valid_o``, ``ex_pair_o``, ``ex_tap_o``,
-       ``ex_coef_o`` and ``ex_last_o`` stay 0 and ``ex_ready_i`` is unused.
    * - ``dk_ckpt``
      - No snapshot store, rollback or SECDED. The coefficient bus is driven
        by ``dk_regs`` alone.
-   * - ``dk_super``
-     - No training schedule, divergence detection or recovery. ``fr_req_o``
-       stays 0 and ``fr_ack_i`` is unused. The loop hold inputs are tied low.
-       A rate change flushes the data path but raises no retrain request and
-       invalidates no snapshot.
-   * - LMS adaptation
-     - Echo, NEXT and FFE coefficients are fixed and loaded over the
-       coefficient bus.
-   * - ``make synth``, ``make pnr``
-     - Not built. Units are synthesized one at a time (``make syn-<unit>``).
+   * - ``dk_super``, recovery part
+     - No divergence detection, rollback or escalation. ``fr_req_o`` stays 0
+       and ``fr_ack_i`` is unused. A rate change flushes the data path and
+       restarts the schedule but raises no retrain request and invalidates no
+       snapshot.
+   * - ``make pnr``
+     - Not built. ``make synth`` and ``make syn-<unit>`` run synthesis and
+       static timing before placement.
 
 2 Failing tests
 ===============
 
 Tests that fail stay in the suite and are listed in the test runner's
-known-failure list with the same reason.
+known-failure list (``dv/tests/known_fail.txt``) with the same reason. The
+list is the authority, and this section groups its entries.
 
 .. list-table:: Failing tests
    :header-rows: 1
    :widths: 25 75
 
-   * - Test
+   * - Tests
      - Reason
-   * - (none)
-     -
+   * - ``adapt_100m_10g``, ``adapt_100m_5g_ap`` and their noisy cases
+     - Blind decision-directed training does not converge on the 100 m
+       channel at 10G (``b1`` near 1.6) and in the ap build at 5G, so no
+       export takes place. The NumPy model of the same algorithm fails the
+       same way. Training against the known PAM2 sequence of the PCS, or
+       holding the FFE's far taps in TRAIN, are the candidate fixes.
+   * - other ``adapt_*`` entries
+     - Slicer SNR of one pair a little more than 0.5 dB below the NumPy
+       reference, or symbol errors at 100 m 5G; the FFE and DFE split after
+       blind training is path dependent. Each entry gives its figure.
+   * - ``adapt_timing``
+     - With the timing loop running from TRAIN the phase moves after the
+       QUIET canceller training, and the 30 m 10G slicer SNR settles at
+       30.7 dB against 44.4 dB at a fixed phase.
+   * - ``thp_full.partner_loss``, ``thp_ap.partner_loss``
+     - Partner-side loss of the precoder against a double-precision direct
+       form on the 100 m 10G sets: 0.104 dB (full) and 0.101 dB (ap) on the
+       worst pair, against the test's limit of 0.1 dB (``make test-thp``).
+       The rest is the 2^-13 rounding of the look-ahead coefficients through
+       1/N(z); 16 fraction bits would bring it to about 0.04 dB.
 
 3 Missed targets and open weaknesses
 ====================================
@@ -58,48 +72,57 @@ weaknesses found by probes and by reasoning.
 
    * - Item
      - Description
-   * - Look-ahead rounding noise
-     - The precoder feeds back the rounded DAC code, so its rounding error
-       reaches the partner filtered by 1/N(z), which has a double pole at
-       b1/2. On the 100 m 10G channels (b1 of 1.6 to 1.7) the NumPy model
-       estimates a loss of 0.4 to 0.5 dB of the partner's slicer SNR against
-       a direct-form precoder. Feeding back the pre-fold value with more
-       fraction bits than the DAC code would remove most of it. The harness's
-       link partner uses a direct-form precoder, so this loss does not show in
-       the block's own slicer SNR.
+   * - Adaptive SNR target at 100 m 10G
+     - The slicer SNR target (within 0.5 dB of the NumPy model, converged
+       from zero) is missed on the 100 m 10G and ap 100 m 5G channels, where
+       training does not converge (section 2). The fixed-coefficient DATA
+       tests meet it on every channel.
+   * - DFE false lock
+     - The DFE of section 12.5 learns only from its own decisions. With a
+       large first post-cursor (``b1`` of 1.5) the eye starts closed, lock
+       takes about 16,000 symbols, and a second stable state exists near
+       ``b1 = 0.5`` with every decision one symbol late. An independent
+       evaluation of the specification stayed in it for one stimulus sequence
+       of 64,000 symbols. ``adapt_dfe_boundary`` passes with its fixed seed.
+   * - S2 case not exercised
+     - No channel has been found whose trained FFE has a negative real
+       response relative to its cursor, so ``adapt_drift`` cannot show the
+       adjoint rule at work. The rule is built and compared bit for bit.
+   * - Combinational paths between units
+     - The committed coefficient write leaves ``dk_regs`` in the commit
+       strobe cycle, so the strobe register of ``dk_timing`` reaches the
+       holders' address decode through ``dk_regs`` without a register. The
+       adaptation controls of ``dk_super`` combine the live registers of
+       ``dk_regs`` and the mode of ``dk_timing`` without a register, as the
+       live-register timing of the Interface Specification requires.
    * - Precoder tap 1 over the bus
      - A coefficient-bus write to precoder tap 1 is not range-checked, as the
        Interface Specification states. A value with ``|b1| >= 2`` makes N(z)
        unstable and the precoder output meaningless until a valid set is
        loaded.
+   * - Register reset values
+     - The adaptive tests program their own step shifts and schedule
+       timers, which differ from the reset values: CANC_Q 6, CANC_T 12,
+       CANC_D 13, DFE_SHIFT 5, ANNEAL 4096, Q_SETTLE and T_SETTLE 256,
+       EXPORT_MSE 0xC00, EXPORT_DWELL 0x800.
+   * - Mutant shares
+     - The mutant table holds only the precoder share. The shares of the
+       other units were drawn but their run did not finish before this
+       release, so they are not in the table and not in CI.
+   * - Full-size synthesis
+     - ``make synth`` did not complete. The adaptive ``dk_echo`` at 256 taps,
+       ``dk_next``, ``dk_ffe`` with its update logic, the whole ``dk_thp`` and
+       the ap build have no synthesis figures yet.
    * - Timing not measured
-     - Every unit has been synthesized and timed alone at the slow corner
-       with ideal clocks (README). Not run: placement and routing, the fast
-       corner and hold, the ap build of the receive units, the whole
-       ``dk_thp`` (one pair and one preparation engine were run), and the
-       replica trees at the full 256 echo taps (16 and 64 taps were run). In
-       the unit runs the worst paths of ``dk_rxcond``, ``dk_slicer`` and
-       ``dk_timing`` begin or end at a port with a 500 ps budget; in the
-       assembled block these ports face registers of the neighbouring units,
-       except the combinational path from the slicer error to the BLW
-       saturation event of ``dk_rxcond``, which crosses into ``dk_regs``.
-   * - Precoder area
-     - One pair's precoder is about 135,600 cells after synthesis, so the
-       whole ``dk_thp`` is estimated at about 600,000 cells, well above the
-       plan's budget for it.
+     - Placement, routing, the fast corner and hold have not been run. The
+       synthesis figures of the README are taken before placement with ideal
+       clocks and 500 ps port budgets.
+   * - Area
+     - The full build is estimated at about two million cells, one pair's
+       precoder alone is 219,333 cells (README), far beyond what the stock
+       flow routes on these machines, so layout can only be done unit by unit
+       at reduced tap counts.
    * - Second port model of the precoder unit
      - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
        cycle model of the unit's ports (shadow set, load stream, events), which
        duplicates part of the block model.
-   * - APB access begun in reset
-     - An access whose setup cycle falls in reset is never answered, as the
-       Interface Specification states, so a master that starts during reset
-       waits forever.
-   * - Coefficient bus holder logic
-     - The request and response registers of the coefficient bus are written
-       again in each holder instead of one shared helper module.
-   * - Timing loop with fixed coefficients
-     - The fixed coefficients are computed for phase code 0, while the
-       Mueller-Muller loop settles at its own zero crossing. The timing tests
-       check the loop bit for bit against the model, not the SNR at the
-       settled phase.

@@ -16,8 +16,9 @@ The AFE model applies the responses of the channel generator (cable insertion
 loss for 30, 55 and 100 m, hybrid echo, three NEXT aggressors, AWGN) on an
 oversampled grid, samples with the phase words and their stated latency, and
 quantizes to 10 bits with clipping. The link partner precodes PAM16 with the
-generator's coefficients. A double-precision NumPy model of the same data path
-gives the reference slicer SNR.
+generator's coefficients, or in the adaptive tests with the coefficients the
+block exports. A double-precision NumPy model of the same algorithm gives the
+reference slicer SNR.
 
 ``dk_thp`` also has a unit testbench, which compares the precoder with the
 bit-exact model and with a double-precision direct-form precoder.
@@ -109,27 +110,70 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
      - A change to 2.5G in DATA with traffic: the flush cycle, no output from
        vectors before the flush, then DATA at 2.5G with its own coefficients
        and no symbol errors.
+   * - ``test-model``
+     - Hand-computed checks of the model alone: first FFE and DFE updates,
+       the canceller block schedule, and convergence of the echo, FFE and
+       adjoint paths on small cases.
+   * - ``adapt_<length>m_<rate>``
+     - Convergence from zero coefficients through QUIET, TRAIN (FFE, DFE,
+       annealing, export into the link partner's precoder) and DATA on each
+       channel model, rate and build, noise-free and with AWGN, compared bit
+       for bit with the model. Steady-state slicer SNR within 0.5 dB of the
+       NumPy model of the same algorithm (``dv/py/adapt_model.py``); on the
+       noise-free 100 m model the combined echo and NEXT residual with the
+       adapted coefficients at least 45 dB below the echo.
+   * - ``adapt_impulse``
+     - Impulse bursts during adaptation, with the same SNR and residual
+       checks. The assertions of every adaptive unit check that no update
+       uses a flagged vector.
+   * - ``adapt_rate_change``
+     - Rate changes while adapting: the remaining canceller error shrinks by
+       the same factor per symbol at every rate.
+   * - ``adapt_dfe_boundary``
+     - A three-tap channel with a first post-cursor of 1.5 times the cursor,
+       DFE only: the feedback across the two lanes of a vector locks with no
+       decision errors in the last quarter, and the export follows.
+   * - ``adapt_timing``
+     - The timing loop running together with adaptation, the SNR at the
+       settled phase against the NumPy model's SNR-against-phase table.
+   * - ``sched_phases``, ``reset_mid_schedule``
+     - Schedule phases and timers over ``SUPER_STATUS``, holds and
+       initialization, and a reset in mid-schedule with an access in the
+       first cycle after it.
+   * - ``export_backpressure``, ``export_taps_hold``
+     - Export under random backpressure, the word held while not accepted,
+       tap 1 limiting, and the DFE taps read over the bus unchanged from the
+       first export word on.
+   * - ``export_abort_quiet``, ``export_abort_off``, ``export_abort_reset``
+     - An export aborted by a mode change or a reset in mid-stream, with the
+       status bits, the interrupt and the next export after the abort.
+   * - ``apb_reset_begun``, ``regs_new``
+     - APB accesses begun one, two and several cycles before reset ends, and
+       the new registers, shadows, live copies and counters.
+   * - ``coef_collision_adapt``, ``sat_update_counts``
+     - A bus write and an update meeting on one coefficient of the echo,
+       NEXT, FFE and DFE (the bus write wins, a read returns the value before
+       the update), and update saturation counts.
+   * - ``partner_loss`` (unit)
+     - Partner-side loss of the precoder against a double-precision direct
+       form on the 100 m 10G coefficient sets.
+   * - ``adapt_drift``, ``adapt_wander`` (``make test-long``)
+     - Long DATA runs for the adjoint canceller rule and for the phase and
+       FFE centroid under timing wander.
 
 3 Cases for units not yet built
 ===============================
 
-The cases below wait for the adaptation paths, the DFE, the checkpoint and the
-supervisor.
+The cases below wait for the checkpoint and the recovery supervisor.
 
 * A diverged FFE on a link at 26 dB slicer SNR is detected by the MSE ceiling
   within 4,096 symbols, and a snapshot taken in that state is not promoted.
-* Cancellers converged in QUIET stay converged in DATA with an FFE whose
-  response relative to its cursor is negative at some frequency (taps 0.6, 1,
-  0.6 around the cursor).
-* A slow phase drift in DATA is pulled back by the timing loop and not
-  absorbed by the FFE over 200,000 symbols.
 * A persistent fault (an FFE step size 16 times too large) reaches fast
   retrain within the supervisor bound, and a slow drift is detected.
 * A divergence injected at the start of a snapshot write rolls back to the
   older bank.
 * A rate change from 10G to 2.5G in DATA raises the full-retrain request and
   invalidates the snapshots.
-* Export under backpressure and a mode change during export.
 * ``adc_valid_i`` stuck low on one pair, early, double and missing fast-retrain
   acknowledges, and a 2,000-symbol impulse burst with and before a valid
   snapshot.
