@@ -111,8 +111,15 @@ weaknesses found by probes and by reasoning.
        release, so they are not in the table and not in CI.
    * - Full-size synthesis
      - ``make synth`` did not complete. The adaptive ``dk_echo`` at 256 taps,
-       ``dk_next``, ``dk_ffe`` with its update logic, the whole ``dk_thp`` and
-       the ap build have no synthesis figures yet.
+       ``dk_next``, the whole ``dk_thp`` and the ap build have no synthesis
+       figures yet.
+   * - ``dk_ffe`` timing
+     - One pair's FFE with its update logic misses 2.5 ns at the slow corner
+       by 107 to 111 ps in the last two runs (``make syn-ffe``, about 289,000
+       cells). Every violating path runs from the FFE step shift input through
+       the shifter and the saturating add to a tap register in the write
+       cycle. Reading the step shift one cycle before the write, so that it
+       can be registered, is the proposed fix.
    * - Timing not measured
      - Placement, routing, the fast corner and hold have not been run. The
        synthesis figures of the README are taken before placement with ideal

@@ -146,12 +146,12 @@ and 500 ps port budgets, before placement). Per-pair units are one pair.
 | `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
 | `dk_super` | 7,532 | +1,149 ps | `cfg_i` to the canceller step output | `make syn-super` |
 | `dk_regs` | 8,050 | +1,285 ps | strobe input to the coefficient bus request | `make syn-regs` |
+| `dk_ffe` (with its update logic) | about 289,000 | -107 to -111 ps (miss) | step shift input to a tap register | `make syn-ffe` |
 
 `make synth` runs every unit at full size in both builds from the same config
 and SDC. Its first run did not finish in this release: the 256-tap adaptive
 `dk_echo`, `dk_next` with its three 64-tap cancellers and the whole `dk_thp`
 were still in technology mapping after about 40 minutes on a shared machine,
-so no full-size figures are given for them, for `dk_ffe` with its update
-logic, or for the ap build (see `doc/known_issues.rst`). The replica trees
+so no full-size figures are given for them or for the ap build (see `doc/known_issues.rst`). The replica trees
 alone were run at 16 and 64 taps earlier (`dk_canc_fir`: 45,665 cells at
 +551 ps and 176,470 cells at +407 ps).
