@@ -126,7 +126,7 @@ against the design as built.
      - serious
      - At 26 dB slicer SNR a diverged FFE raises the folded slicer's MSE only to 1/3 (2.4 dB), below a 3 dB divergence ratio, so the link stays up with random decisions.
      - The absolute MSE ceiling applies at all times, to divergence detection and to snapshot promotion, and its register is limited to 0.28 level squared.
-     - Not built yet (supervisor). Rule in the Interface Specification, section 14. Case in the test plan
+     - Not built yet (supervisor). Rule in the Interface Specification, section 15. Case in the test plan
    * - S2
      - moderate
      - Echo and NEXT updates after the FFE are scaled by the FFE response relative to its cursor, which can be negative, so the cancellers drift at those frequencies.

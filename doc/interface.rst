@@ -37,8 +37,9 @@ pair moved on one strobe.
 The following units are built in this release: ``dk_thp``, ``dk_rxcond``,
 ``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_dfe``, ``dk_slicer``,
 ``dk_timing``, ``dk_super`` (training schedule and export) and ``dk_regs``.
-The checkpoint store and the recovery part of the supervisor are not built
-(section 14).
+The checkpoint store ``dk_ckpt`` is built as a unit (section 14) and not yet
+placed in the top level, and the recovery part of the supervisor is not built
+(section 15).
 
 2 Clock, reset and symbol strobe
 ================================
@@ -1174,9 +1175,13 @@ them per phase. ``run`` releases a loop's hold (the loop still needs its
    QSET   run  run  -    -       -                -            -
    QCAN   -    run  -    -       QUIET, CANC_Q    -            -
    TSET   run  run  -    -       -                -            -
-   TADP   -    run  run  run     adjoint, CANC_T  ``A``        until export
+   TADP   -    run  run  run*    adjoint, CANC_T  ``A``        until export
    DTRK   -    run  run  run     adjoint, CANC_D  FFE_FLOOR    -
    =====  ===  ===  ===  ======  ===============  ===========  ==========
+
+In TADP the timing loop is held while ``A`` is below ``FFE_FLOOR`` (marked
+``run*``). A loop that runs while the FFE and DFE are far from convergence
+locks away from the phase at which the cancellers were trained in QCAN.
 
 The canceller error source is the QUIET source while the current mode is
 QUIET and the adjoint source otherwise, in every phase. The echo, NEXT, FFE
@@ -1221,14 +1226,290 @@ combines into its controls in the cycle of use (section 9.4). The
 initialization pulses use ``SCHED_EN``, ``FFE_EN`` and ``DFE_EN`` as they stand
 in the strobe cycle that enters TSET.
 
-14 Rules fixed for units not yet built
-======================================
+14 Checkpoint store
+==================
 
-The checkpoint store and the recovery part of the supervisor are not built.
-``fr_req_o`` is held at 0 and ``fr_ack_i`` is not used. The following rule is
-fixed now so that both models will follow it.
+``dk_ckpt`` keeps copies of the adaptive state in two banks and writes a copy
+back over the coefficient bus on request. It also arbitrates the coefficient
+bus. The decisions (when to write, promote, discard or roll back) are made by
+the recovery part of ``dk_super`` and reach ``dk_ckpt`` as commands.
 
-* The absolute MSE ceiling applies at all times, to divergence detection and
-  to snapshot promotion. Its register is limited to 4588 (0.28 level squared
-  in the units of section 5.7), below the 1/3 level squared that the modulo
-  slicer reports for random input.
+14.1 Bus arbitration
+--------------------
+
+Three requesters share the coefficient bus with fixed priority: the APB
+window of ``dk_regs`` first, then the rollback, then the snapshot. One request
+is granted per clock. The APB request passes to the bus in the cycle in which
+``dk_regs`` raises it, so the bus timing of sections 8 and 9.3 is unchanged. A
+rollback or snapshot request that is not granted is held and repeated in the
+next cycle. A cycle is free for the rollback when the APB window raises no
+request in it, and free for the snapshot when neither the APB window nor the
+rollback does. The read data of every holder is combined in ``dk_ckpt`` and
+returned two cycles after the request to the requester that issued it.
+
+14.2 Checkpointed words
+-----------------------
+
+A snapshot holds the words below in the order given, and word ``i`` of the
+list is stored at RAM address ``i``. For each pair ``p`` from 0 to 3:
+
+1. echo taps 0 to ``E - 1`` (``p*0x400 + k``),
+2. NEXT canceller 0, 1 and 2, taps 0 to ``N - 1`` each
+   (``p*0x400 + 0x100 + 0x40*j + k``),
+3. FFE taps 0 to 23 (``p*0x400 + 0x1C0 + k``),
+4. ``GA``, ``DA``, ``BA`` and ``OF[p]`` (``p*0x400 + 0x240``, ``0x241``,
+   ``0x242``, ``0x250``),
+
+followed by the timing integrator ``IN`` (``0x1001``). With ``E`` and ``N``
+the echo and NEXT tap counts of the build, a snapshot holds
+``W = 4*(E + 3*N + 28) + 1`` words, 1,905 in the full build and 1,009 in the
+ap build. The common phase ``PH`` follows the partner's clock and is not
+saved. The precoder and DFE taps are not saved.
+
+14.3 SECDED code
+----------------
+
+Every RAM word is a (39,32) extended Hamming codeword ``c`` of the 32-bit bus
+word ``d``. Data bit ``d[i]`` is given the position ``q(i)``, the ``i``-th
+integer from 3 upward that is not a power of two (``q(0) = 3``, ``q(1) = 5``,
+``q(2) = 6``, ``q(3) = 7``, ``q(4) = 9``, up to ``q(31) = 38``). Then:
+
+* ``c[31:0] = d``,
+* ``c[32 + j]`` for ``j`` from 0 to 5 is the XOR of every ``d[i]`` whose
+  ``q(i)`` has bit ``j`` set,
+* ``c[38]`` is the XOR of ``c[37:0]``.
+
+A word ``r`` read from the RAM is decoded with the syndrome ``s``, bit ``j``
+of which is ``r[32 + j]`` XOR every ``r[i]`` (``i < 32``) whose ``q(i)`` has
+bit ``j`` set, and the parity ``e``, the XOR of ``r[38:0]``. The table below
+gives the outcome.
+
+.. table:: SECDED decode
+
+   ===========  ========================  ==============================================
+   ``e``        ``s``                     Outcome
+   ===========  ========================  ==============================================
+   0            0                         Clean, ``d = r[31:0]``
+   1            0                         Corrected, the error is in ``c[38]``
+   1            ``2^j``                   Corrected, the error is in ``c[32 + j]``
+   1            ``q(i)``                  Corrected, ``d[i]`` is inverted
+   1            any other value           Uncorrectable
+   0            not 0                     Uncorrectable
+   ===========  ========================  ==============================================
+
+14.4 Banks
+----------
+
+Each bank is a 2048-word single-port RAM of 39 bits with one cycle of read
+latency (the ``fakeram7_2048x39`` macro in layout). A bank is EMPTY, PENDING
+or VALID, and at most one bank is VALID. After reset both banks are EMPTY.
+Every state change below takes effect at the end of the cycle named.
+
+* A snapshot writes the bank that is not VALID. When neither bank is VALID it
+  writes the PENDING bank if there is one, and bank 0 otherwise. The bank
+  becomes EMPTY when the snapshot starts and PENDING when it completes.
+* ``promote``: a PENDING bank becomes VALID and the other bank EMPTY.
+* ``discard``: a PENDING bank becomes EMPTY.
+* ``invalidate``: both banks become EMPTY and a running snapshot is
+  abandoned.
+
+A command that finds no bank in the state it acts on does nothing.
+``CKPT_STATUS`` shows the states.
+
+14.5 Snapshot
+-------------
+
+A ``snap_start`` command in cycle ``t`` is taken when no snapshot or rollback
+runs, and ignored otherwise. The snapshot issues the bus reads of the words of
+section 14.2 in order: the read of word ``k`` goes out in the ``(k+1)``-th
+cycle ``u_k >= t + 1`` that is free for the snapshot. Its codeword is written
+into the bank at address ``k`` at the end of cycle ``u_k + 3``. In cycle
+``u_(W-1) + 3`` the snapshot completes: ``snap_done`` is reported and the bank
+becomes PENDING at its end.
+
+A snapshot is abandoned in a cycle ``a`` in which any of the following holds:
+an ``abandon`` or ``invalidate`` command, a ``rb_start`` command, an APB write
+request on the bus, a flush, or a current mode that differs from the current
+mode of the cycle before (the cycle after a strobe cycle that samples a new
+mode). From cycle ``a`` on, no read is issued and
+no RAM word is written, the bank becomes EMPTY at the end of ``a`` and
+``snap_abandon`` is reported in ``a``. An abandon in the completion cycle wins,
+so the last word is not written. The supervisor raises ``abandon`` for a
+flagged vector and for an MSE outside its margin.
+
+14.6 Rollback
+-------------
+
+An ``rb_start`` command in cycle ``t`` is taken when no rollback runs (a
+running snapshot is abandoned in ``t``). With no VALID bank, ``rb_empty`` is
+reported in ``t + 1`` and nothing else happens. Otherwise the VALID bank is
+read in address order and each word is decoded and written back over the bus:
+the write of word ``k`` goes out in the ``(k+1)``-th cycle ``u_k >= t + 3``
+that is free for the rollback, with the decoded data, and lands at the end of
+``u_k + 1`` (section 8.1). A corrected word is written with its corrected
+data and reports ``rb_corrected`` in ``u_k``. An uncorrectable word is not
+written: ``rb_uncorrectable`` is reported in ``u_k`` and the rollback ends
+there, leaving the words already written in place. After the write of the last
+word, ``rb_done`` is reported in ``u_(W-1) + 1``. A rollback changes no bank
+state.
+
+An ``rb_stop`` command or a flush in cycle ``a`` ends a running rollback:
+from cycle ``a`` on no write is issued, and ``rb_done`` is not reported. The
+supervisor freezes every adaptive unit while a rollback runs.
+
+14.7 Coinciding requests
+------------------------
+
+A snapshot runs from the cycle ``t`` of its taken ``snap_start`` through its
+completion or abandon cycle. A rollback runs from the cycle ``t`` of its
+``rb_start`` with a VALID bank through the cycle that reports ``rb_done`` or
+``rb_uncorrectable``, or the cycle of the ``rb_stop`` or flush that ends it. A
+A ``snap_start`` in the last cycle of any run and a ``rb_start`` in the last
+cycle of a rollback are ignored, while a ``rb_start`` in the completion cycle
+of a snapshot abandons it and is taken. The rules below settle the remaining
+cases.
+
+* Commands of one cycle act in the order ``invalidate``, ``discard``,
+  ``promote``, ``rb_start``, ``snap_start``, and then the completion or
+  abandon of a running snapshot, each on the bank states the ones before
+  left. A ``promote`` in the completion cycle of a snapshot finds no PENDING
+  bank.
+* A ``snap_start`` in a cycle with an abandon cause of section 14.5 reports
+  ``snap_abandon`` in that cycle, empties its bank and issues no read.
+* A ``snap_start`` with a ``rb_start`` that finds a VALID bank is ignored.
+* A ``rb_start`` in a flush cycle or together with ``rb_stop`` starts nothing
+  and reports nothing when a bank is VALID, and reports ``rb_empty`` in
+  ``t + 1`` when none is.
+* A rollback reads the bank that was VALID in its start cycle to its end,
+  whatever later commands do to the bank states.
+* An ``rb_stop`` or flush in a cycle ``u_k`` wins over word ``k``: it is not
+  written and reports nothing. In the ``rb_done`` cycle it suppresses
+  ``rb_done``.
+* ``apb_rsp`` to ``dk_regs`` carries the combined answer of the holders two
+  cycles after an APB request, read or write, and is 0 in every other cycle,
+  so the answers to the snapshot reads and rollback writes never reach
+  ``dk_regs``.
+
+14.8 Error injection and events
+-------------------------------
+
+The register ``CKPT_INJECT`` (reset 0) inverts stored bits for test, as it
+stands in the cycle ``u_k + 3`` of the write. While ``EN`` is set, every snapshot write of word ``INDEX`` stores
+its codeword with bit ``BIT_A`` inverted, and with ``DOUBLE`` set also bit
+``BIT_B``. A bit number above 38 inverts nothing, and ``BIT_B`` equal to
+``BIT_A`` inverts that bit once. The table below gives its fields.
+
+.. table:: CKPT_INJECT fields
+
+   =======  ========  ==========================================
+   Bits     Field     Meaning
+   =======  ========  ==========================================
+   [0]      EN        Inject on every write of word ``INDEX``
+   [1]      DOUBLE    Invert ``BIT_B`` as well
+   [7:2]    BIT_A     First codeword bit
+   [13:8]   BIT_B     Second codeword bit
+   [26:16]  INDEX     Word of section 14.2
+   =======  ========  ==========================================
+
+``dk_ckpt`` reports the events ``snap_done``, ``snap_abandon``,
+``rb_empty``, ``rb_corrected``, ``rb_uncorrectable`` and ``rb_done`` to the
+supervisor in the cycles stated above, and to the statistics one cycle later.
+It shows the bank states, a running snapshot and a running rollback in
+``CKPT_STATUS`` (``[1:0]`` bank 0, ``[3:2]`` bank 1, each 0 EMPTY, 1
+PENDING, 2 VALID, ``[4]`` snapshot running, ``[5]`` rollback running). Bits 4
+and 5 are set from ``t + 1`` through the last cycle of the run.
+
+15 Recovery supervisor
+======================
+
+The recovery part of ``dk_super`` watches the link in DATA, takes snapshots
+while it is healthy, and restores one when it diverges. It is not built yet.
+``dk_ckpt`` is built and tested as a unit but not yet placed in the top level,
+so ``dk_regs`` drives the coefficient bus alone and ``CKPT_INJECT``,
+``CKPT_STATUS``, the checkpoint statistics and the recovery registers below
+are not in the register map. ``fr_req_o`` is held at 0 and ``fr_ack_i`` is not
+used. The rules below are fixed so that the models and the design follow
+them. Every count is in strobes and every rule is judged at the end of strobe
+cycles.
+
+15.1 Health
+-----------
+
+The supervisor judges the ``MSE`` register of every pair (section 5.7). The
+reference ``R[p]`` is set to ``MSE[p]`` at the strobe that ends
+``REF_SETTLE`` strobes of DTRK, and from then on becomes ``MSE[p]`` at every
+strobe at which ``MSE[p]`` is lower, so it can only fall. It is invalid before
+that and after the mode leaves DATA.
+
+* The ceiling ``C`` is ``MSE_CEIL``, limited to 4588 (0.28 level squared),
+  below the 1/3 level squared that the modulo slicer reports for random
+  input. It applies at all times in DTRK, to divergence and to promotion.
+* A pair is out of margin when ``MSE[p] > C``, or when ``R[p]`` is valid and
+  ``MSE[p] > R[p] + (R[p] >> K)`` with ``K = DIV_SHIFT`` (0 to 7).
+* Divergence is declared when some pair has been out of margin for
+  ``DIV_COUNT`` consecutive strobes, or when more than ``SAT_LIMIT``
+  saturation events on unflagged vectors (section 9.5, every ``sat_*`` event
+  whose vector carries no flag, and every update saturation) fall in one
+  window of ``SAT_WINDOW`` strobes. Windows are consecutive and start at DTRK
+  entry. Events of flagged vectors are counted in the statistics only.
+* A failure is a ``timing_loss`` event, or a pair whose vectors have been
+  flagged for more than ``FLAG_LIMIT`` consecutive strobes. A failure skips
+  the rollback.
+
+15.2 Snapshots
+--------------
+
+In the WATCH state (below) a snapshot starts ``SNAP_INTERVAL`` strobes after
+the last snapshot ended, was abandoned or was promoted, or after WATCH was
+entered, when no bank is PENDING and every pair is within margin. The
+supervisor abandons it at a flagged vector on any pair and at a pair out of
+margin. A completed snapshot is on probation for ``P`` strobes, with ``P`` the
+larger of ``PROBATION`` and ``DIV_COUNT + 4096``. A pair out of margin or a
+flagged vector during probation discards it, and a divergence discards it
+before the rollback. At the end of probation it is promoted. No snapshot runs
+outside WATCH.
+
+15.3 Recovery states
+--------------------
+
+The table below gives the recovery states. A strobe that samples a mode other
+than DATA returns the state to IDLE from any state, stops a running rollback
+(``rb_stop``), abandons a running snapshot, invalidates both banks, and drops
+``fr_req_o``. The episode flag ``X`` is set by a rollback and cleared by a
+promotion or IDLE.
+
+.. table:: Recovery states
+
+   ========  =====================================  ==============================================================
+   State     Adaptation                             Left
+   ========  =====================================  ==============================================================
+   IDLE      schedule (section 13)                  DTRK entered: WATCH
+   WATCH     DTRK outputs                           Divergence: ROLLBACK, or FR_REQ when ``X`` is set or no bank
+                                                    is VALID; failure: FR_REQ
+   ROLLBACK  every loop and update held             ``rb_done``: VERIFY; ``rb_uncorrectable`` or ``rb_empty``:
+                                                    FR_REQ
+   VERIFY    DTRK outputs                           After ``VERIFY`` strobes: WATCH; divergence or failure: FR_REQ
+   FR_REQ    DTRK outputs, ``fr_req_o`` high        First ``fr_ack_i``: READAPT; ``ACK_TIMEOUT`` strobes: FULL
+   READAPT   TADP outputs at ``FFE_START``          After ``READAPT`` strobes: WATCH when every pair is within
+                                                    margin, FULL otherwise
+   FULL      DTRK outputs, ``full_retrain_o`` high  A strobe that samples OFF or QUIET
+   ========  =====================================  ==============================================================
+
+In VERIFY the out-of-margin counts restart at entry and divergence is judged
+only after ``VERIFY_SETTLE`` strobes, so the MSE estimate can fall after the
+restore. ``fr_ack_i`` counts only in a cycle in which ``fr_req_o`` is high.
+The first such acknowledge drops the request at the end of its cycle, and
+every other acknowledge is ignored and counted. An episode in which ``X`` has
+stayed set for ``EPISODE_LIMIT * 256`` strobes enters FR_REQ.
+
+15.4 Rate change and bound
+--------------------------
+
+A rate change outside OFF flushes (section 2.2), rescales the step sizes,
+invalidates both banks and raises ``full_retrain_o`` until a strobe samples
+OFF or QUIET. Every count register is 16 bits. From the first divergence of
+an episode, the block is within ``B`` clocks in WATCH with ``X`` clear, has
+raised ``fr_req_o`` or ``full_retrain_o``, or has left DATA, with
+``B = 4 * (EPISODE_LIMIT * 256 + 1) + 2 * W + 8`` in the full build (``S = 4``
+at 2.5G, ``W`` of section 14.2). A concurrent assertion checks the bound in
+simulation.

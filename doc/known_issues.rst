@@ -6,7 +6,7 @@ Disko-DSP Known Issues
 ====================
 
 The units below are not built. The outputs that only they drive are held at
-their reset values, as the Interface Specification states in section 14.
+their reset values, as the Interface Specification states in section 15.
 
 .. list-table:: Units not built
    :header-rows: 1

@@ -467,4 +467,62 @@ package dk_pkg;
     return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
+  // ==========================================================================
+  // Checkpoint store
+  // ==========================================================================
+
+  localparam int unsigned CkptDepth      = 2048;
+  localparam int unsigned CkptAddrWidth  = 11;
+  localparam int unsigned CkptDataWidth  = 32;
+  localparam int unsigned CkptCheckWidth = 7;
+  localparam int unsigned CkptCodeWidth  = CkptDataWidth + CkptCheckWidth;
+  localparam int unsigned CkptBitWidth   = 6;
+
+  // snapshot length: per pair echo, three NEXT, FFE, GA, DA, BA and OF, then IN
+  function automatic int unsigned ckpt_words_of(input bit ap_build);
+    return NumPairs * (echo_taps_of(ap_build) + NumAggressor * next_taps_of(ap_build)
+                       + FfeTaps + 4) + 1;
+  endfunction
+
+  typedef enum logic [1:0] {
+    BankEmpty   = 2'd0,
+    BankPending = 2'd1,
+    BankValid   = 2'd2
+  } bank_state_e;
+
+  // commands from the supervisor, one-cycle pulses
+  typedef struct packed {
+    logic snap_start;
+    logic abandon;
+    logic promote;
+    logic discard;
+    logic invalidate;
+    logic rb_start;
+    logic rb_stop;
+  } ckpt_cmd_t;
+
+  typedef struct packed {
+    logic snap_done;
+    logic snap_abandon;
+    logic rb_empty;
+    logic rb_corrected;
+    logic rb_uncorrectable;
+    logic rb_done;
+  } ckpt_evt_t;
+
+  typedef struct packed {
+    bank_state_e [1:0] bank;
+    logic              snap_busy;
+    logic              rb_busy;
+  } ckpt_status_t;
+
+  // CKPT_INJECT fields
+  typedef struct packed {
+    logic                     en;
+    logic                     double_bit;
+    logic [CkptBitWidth-1:0]  bit_a;
+    logic [CkptBitWidth-1:0]  bit_b;
+    logic [CkptAddrWidth-1:0] index;
+  } ckpt_inject_t;
+
 endpackage
