@@ -41,10 +41,11 @@ elab-%:
 # ============================================================================
 
 -include dv/unit/thp/thp.mk
+-include dv/unit/ckpt/ckpt.mk
 -include dv/tb/tb.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
-test: test-model test-thp
+test: test-model test-thp test-ckpt
 	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================

@@ -32,4 +32,13 @@ rtl/regs/dk_regs.sv
 rtl/super/dk_sched.sv
 rtl/super/dk_export.sv
 rtl/super/dk_super.sv
+rtl/ckpt/dk_ckpt_pkg.sv
+rtl/ckpt/dk_ckpt_enc.sv
+rtl/ckpt/dk_ckpt_dec.sv
+rtl/ckpt/dk_ckpt_fix.sv
+rtl/ckpt/dk_ckpt_addr.sv
+rtl/ckpt/dk_ckpt_arb.sv
+rtl/ckpt/dk_ckpt_snap.sv
+rtl/ckpt/dk_ckpt_rb.sv
+rtl/ckpt/dk_ckpt.sv
 rtl/top/dk_dsp.sv

@@ -5,7 +5,7 @@
 UNIT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 UNIT_REPO    := $(abspath $(UNIT_SYN_DIR)/..)
 
-# unit: rxcond, echo, next, ffe, dfe, slicer, timing, super, regs or canc_fir
+# unit: rxcond, echo, next, ffe, dfe, slicer, timing, super, regs, ckpt or canc_fir
 UNIT         ?= rxcond
 UNIT_AP      ?= 0
 UNIT_TAPS    ?= 16
@@ -27,6 +27,12 @@ export VERILOG_TOP_PARAMS   = ApBuild $(UNIT_AP) Taps $(UNIT_TAPS)
 else
 export DESIGN_NICKNAME      = $(DESIGN_NAME)_ap$(UNIT_AP)
 export VERILOG_TOP_PARAMS   = ApBuild $(UNIT_AP)
+endif
+
+# The checkpoint banks are fakeram7_2048x39 macros, read from the platform.
+ifeq ($(UNIT),ckpt)
+export ADDITIONAL_LEFS      = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS      = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 endif
 
 include $(UNIT_SYN_DIR)/flow.mk

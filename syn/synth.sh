@@ -23,7 +23,7 @@ runs=(
   "thp full dk_thp" "echo full" "next full" "thp ap dk_thp" "echo ap" "next ap"
   "ffe full" "ffe ap" "dfe full" "dfe ap" "timing full" "timing ap"
   "rxcond full" "rxcond ap" "slicer full" "slicer ap"
-  "super full" "super ap" "regs full" "regs ap"
+  "super full" "super ap" "regs full" "regs ap" "ckpt full" "ckpt ap"
 )
 
 one_run() {
