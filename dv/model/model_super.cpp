@@ -58,7 +58,7 @@ Adapt Model::State::super_controls() const {
     a.agc_hold = !(phase == kPhaseQset || phase == kPhaseTset);
     a.dc_hold  = phase == kPhaseOff || phase == kPhaseHold;
     a.blw_hold = !(phase == kPhaseTadp || phase == kPhaseDtrk);
-    a.tim_hold = a.blw_hold;
+    a.tim_hold = a.blw_hold || (phase == kPhaseTadp && super.anneal < ffe_floor());
     switch (phase) {
       case kPhaseQcan:
         canc         = true;

@@ -224,6 +224,7 @@ module dk_sched
   logic                      agc_run;
   logic                      dc_run;
   logic                      blw_run;
+  logic                      tim_run;
   logic                      canc_run;
   logic                      ffe_run;
   logic                      dfe_run;
@@ -234,6 +235,7 @@ module dk_sched
     agc_run    = 1'b1;
     dc_run     = 1'b1;
     blw_run    = 1'b1;
+    tim_run    = 1'b1;
     canc_run   = 1'b0;
     ffe_run    = 1'b0;
     dfe_run    = 1'b0;
@@ -244,6 +246,9 @@ module dk_sched
       agc_run = (phase_q == PhaseQset) || (phase_q == PhaseTset);
       dc_run  = (phase_q != PhaseOff) && (phase_q != PhaseHold);
       blw_run = (phase_q == PhaseTadp) || (phase_q == PhaseDtrk);
+      // The detector of an unconverged FFE and DFE locks away from the phase
+      // the cancellers were trained at, so timing waits for the anneal.
+      tim_run = blw_run && !((phase_q == PhaseTadp) && (shift_q < cfg_i.ffe_floor));
       case (phase_q)
         PhaseQcan: begin
           canc_run   = 1'b1;
@@ -288,7 +293,7 @@ module dk_sched
     adapt_o.agc_hold = !agc_run;
     adapt_o.dc_hold = !dc_run;
     adapt_o.blw_hold = !blw_run;
-    adapt_o.tim_hold = !blw_run;
+    adapt_o.tim_hold = !tim_run;
     adapt_o.echo_en = canc_run && cfg_i.echo_en;
     adapt_o.next_en = canc_run && cfg_i.next_en;
     adapt_o.canc_quiet = ctrl_i.mode == ModeQuiet;
