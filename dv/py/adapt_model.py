@@ -162,7 +162,7 @@ class Schedule:
                         phase = QCAN
                     else:
                         phase = TADP
-                        start = w + 1
+                        start = w
                 else:
                     timer += 1
             after[w] = phase
@@ -173,7 +173,7 @@ class Schedule:
         self.tadp_start = starts[index] - lag
 
     def anneal(self, w):
-        """FFE shift A of vector w in TADP."""
+        """FFE shift A of vector w in TADP, FFE_START from the strobe that enters it."""
         start = self.tadp_start[w]
         steps = (w - start) // max(1, self.s.anneal)
         return min(self.s.ffe_floor, self.s.ffe_start + steps) if self.s.ffe_start < self.s.ffe_floor \
