@@ -46,6 +46,9 @@ CABLE_SPAN   = 360e-9                   # cable kept this long after its peak
 CABLE_TAPER  = 120e-9
 SIM_SYMBOLS  = 30000
 
+LATE_CASE    = (30, "10g")
+LATE_SHIFT   = 5                        # grid points after the placed phase
+
 # per-pair spread of the cable, hybrid and coupling
 PAIR_LENGTH  = (1.000, 1.012, 0.991, 1.021)
 PAIR_SKIN    = (1.00, 1.03, 0.98, 1.02)
@@ -424,9 +427,19 @@ def main():
     sigma_ref = solve_sigma(reference)
     noise_density = sigma_ref / reference.gain / np.sqrt(1.0 / cm.RATES["10g"])
 
-    print(f"{'case':<13} {'gain':>7} {'sigma':>6} {'peak':>6} {'pair':>4} {'b1':>7} "
+    print(f"{'case':<18} {'gain':>7} {'sigma':>6} {'peak':>6} {'pair':>4} {'b1':>7} "
           f"{'sum|b|':>7} {'cursor':>7} {'pred':>6} {'clean':>6} {'noisy':>6} "
           f"{'resid':>6} {'clip':>5} {'main':>4}")
+
+    def emit(name, channel, sigma):
+        peak = channel.composite_peak()
+        summary, results = write_case(os.path.join(args.out, name + ".txt"), channel, sigma)
+        for item, entry in zip(summary, results):
+            print(f"{name:<18} {channel.gain:7.4f} {sigma:6.3f} {peak:6.1f} {item['pair']:4d} "
+                  f"{item['b1']:7.3f} {item['bsum']:7.3f} {item['cursor']:7.3f} "
+                  f"{item['predicted']:6.2f} {entry['clean']:6.2f} {entry['noisy']:6.2f} "
+                  f"{entry['residual']:6.1f} {entry['noisy_clip']:5d} {item['main_tap']:4d}")
+
     for length in LENGTHS:
         for rate in RATE_ORDER:
             channel = reference if (length, rate) == (100, "10g") else Channel(length, rate)
@@ -434,14 +447,14 @@ def main():
                 channel.set_gain()
             sigma = noise_density * channel.gain * np.sqrt(1.0 / cm.RATES[rate])
             channel.place(sigma)
-            peak = channel.composite_peak()
-            name = f"ch_{length}m_{rate}"
-            summary, results = write_case(os.path.join(args.out, name + ".txt"), channel, sigma)
-            for item, entry in zip(summary, results):
-                print(f"{name:<13} {channel.gain:7.4f} {sigma:6.3f} {peak:6.1f} {item['pair']:4d} "
-                      f"{item['b1']:7.3f} {item['bsum']:7.3f} {item['cursor']:7.3f} "
-                      f"{item['predicted']:6.2f} {entry['clean']:6.2f} {entry['noisy']:6.2f} "
-                      f"{entry['residual']:6.1f} {entry['noisy_clip']:5d} {item['main_tap']:4d}")
+            emit(f"ch_{length}m_{rate}", channel, sigma)
+
+            # Late sampling gives a first pre-cursor of about half the cursor.
+            # The MMSE FFE then has its main tap after the cursor and a negative
+            # real response relative to the cursor tap near the Nyquist frequency.
+            if (length, rate) == LATE_CASE:
+                channel.origin = [origin + LATE_SHIFT for origin in channel.origin]
+                emit(f"ch_{length}m_{rate}_late", channel, sigma)
     print(f"done in {time.time() - start:.1f} s")
 
 

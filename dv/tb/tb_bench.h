@@ -136,6 +136,7 @@ class Bench {
   int64_t adc_vectors = 0;
   int64_t phase_unwrapped(int pair) const { return phase_track_[pair].value(); }
   int64_t slot_phase(int pair, int64_t slot);
+  int64_t last_slot() const { return slot_phase_.empty() ? -1 : slot_phase_.rbegin()->first; }
 
   // export stream: PCS readiness and the partner's receiver
   double export_ready_prob = 1.0;

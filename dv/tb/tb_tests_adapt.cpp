@@ -558,48 +558,118 @@ static const AdaptCaseRef& link_case(Bench& b, const AdaptRef& ref, int length, 
   return entry;
 }
 
-// The adjoint error passes the slicer error back through the FFE taps, so
-// the canceller gradient keeps its sign where the FFE response is negative.
-// A long DATA run on such a channel must leave the cancellers where they were.
+// sum of squared echo and NEXT filter bits of every pair, in dB
+static std::array<double, kPairs> canceller_norm_db(Bench& b) {
+  const int echo_taps = kApBuild ? 128 : 256;
+  const int next_taps = kApBuild ? 32 : 64;
+  std::array<double, kPairs> out{};
+  for (int p = 0; p < kPairs; ++p) {
+    double sum = 0.0;
+    for (int k = 0; k < echo_taps; ++k) sum += std::pow(static_cast<double>(sign_extend(b.coef_read(reg::echo_word(p, k)), 26) >> 8), 2);
+    for (int j = 0; j < 3; ++j)
+      for (int k = 0; k < next_taps; ++k)
+        sum += std::pow(static_cast<double>(sign_extend(b.coef_read(reg::next_word(p, j, k)), 26) >> 8), 2);
+    out[p] = 10.0 * std::log10(std::max(sum, 1.0));
+  }
+  return out;
+}
+
+// The 30 m channel at 10G sampled 5/16 symbol late has a first pre-cursor of
+// about half the cursor. Its MMSE FFE has the main tap after the cursor, so
+// the real response relative to the cursor tap is negative from about 0.6 of
+// the Nyquist frequency up, where canceller updates on the plain slicer error
+// would grow. Blind training leaves the FFE to cancel the pre-cursor alone,
+// with a positive response, so the FFE and both precoders are taken from the
+// case. The cancellers converge from zero in QUIET, and the schedule then
+// runs DATA with every update enabled.
+//
+// CANC_D is 11, not the reference 13, because an update on the plain slicer
+// error grows too slowly at 13 to fail these checks within a million vectors.
+// At 11 such an update loses 8 to 20 dB of residual over this run in the
+// NumPy model.
 TB_TEST(adapt_drift) {
   const AdaptRef ref = load_adapt_ref(b);
   CaseFile c;
-  const AdaptCaseRef& entry = link_case(b, ref, 30, k10G, c);
-  AdaptRun run;
-  run.quiet = entry.quiet;
-  run.train = entry.train;
-  run.data = entry.data;
-  link_up(b, c, ref.settings, run);
+  std::string error;
+  if (!c.load(b.options.case_dir + "/ch_30m_10g_late.txt", error)) b.fail(error);
+  bring_up(b, k10G);
+  use_channel(b, c, false);
+  AdaptSettings settings = ref.settings;
+  settings.canc_step = (settings.canc_step & ~DK_CANC_STEP_D_MASK) | (11u << DK_CANC_STEP_D_SHIFT);
+  program_settings(b, settings, kAdaptAll);
 
-  b.write(DK_REG_ADAPT_CTRL, 0);
-  const auto ffe = read_ffe(b);
-  const auto before = canceller_residual_db(b, {0, 0, 0, 0});
-  b.write(DK_REG_ADAPT_CTRL, kAdaptAll);
-  double most_negative = 1e9;
-  for (int p = 0; p < kPairs; ++p) {
-    const double m = ffe_min_real(ffe[p]);
-    most_negative = std::min(most_negative, m);
-    b.figure("ffe_min_real_pair" + std::to_string(p), m, "");
+  // FFE and precoders from the case
+  std::vector<std::pair<uint32_t, uint32_t>> ffe_words;
+  for (const auto& w : c.coef) {
+    const uint32_t offset = w.first & 0x3FF;
+    if (offset >= 0x1C0 && offset < 0x1C0 + 24) ffe_words.emplace_back(w.first, static_cast<uint32_t>(w.second));
   }
-  b.check(most_negative < 0.0, "no pair's trained FFE has a negative real response, so the channel does not exercise the rule");
+  b.check(ffe_words.size() == kPairs * 24, "case file holds " + std::to_string(ffe_words.size()) + " FFE words");
+  b.coef_load(ffe_words, true);
+  b.load_taps(c.thp);
+  b.load_wait();
+  b.tx_live_taps = c.thp;
+  b.tx_check = true;
 
-  const int64_t first = b.adc_vectors;
+  // QUIET: cancellers from zero
+  b.partner.set_mode(PartnerMode::kSilent);
+  b.set_mode(kQuiet);
+  b.run_strobes(30000);
+  b.check(super_phase(b) == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
+
+  // DATA: settle, then the start point
   b.rx.clear();
-  b.run_strobes(b.options.long_run ? 1000000 : 100000);
-  const auto snr = data_snr(b, b.adc_vectors - 4000);
+  b.set_mode(kData);
+  b.partner.set_mode(PartnerMode::kData);
+  b.run_strobes(16000);
+  b.check(super_phase(b) == DK_PHASE_DTRK, "schedule not in DTRK in DATA");
+  const auto snr_start = data_snr(b, b.adc_vectors - 4000);
   b.write(DK_REG_ADAPT_CTRL, 0);
-  const auto after = canceller_residual_db(b, {0, 0, 0, 0});
-  b.figure("data_vectors", static_cast<double>(b.adc_vectors - first), "");
+  const auto ffe_start = read_ffe(b);
+  const auto resid_start = canceller_residual_db(b, {0, 0, 0, 0});
+  const auto norm_start = canceller_norm_db(b);
+  b.write(DK_REG_ADAPT_CTRL, kAdaptAll);
+
+  // long DATA run
+  b.rx.clear();
+  const int64_t first = b.adc_vectors;
+  b.run_strobes(b.options.long_run ? 1000000 : 100000);
+  const int64_t vectors = b.adc_vectors - first;
+  const auto snr_end = data_snr(b, b.adc_vectors - 4000);
+  int64_t checked = 0;
+  const int64_t errors = data_errors(b, c.delay, first, &checked);
+  b.write(DK_REG_ADAPT_CTRL, 0);
+  const auto ffe_end = read_ffe(b);
+  const auto resid_end = canceller_residual_db(b, {0, 0, 0, 0});
+  const auto norm_end = canceller_norm_db(b);
+
+  b.figure("data_vectors", static_cast<double>(vectors), "");
+  b.figure("symbols_checked", static_cast<double>(checked), "");
+  b.figure("symbol_errors", static_cast<double>(errors), "");
   for (int p = 0; p < kPairs; ++p) {
     const std::string tag = "pair" + std::to_string(p);
-    b.figure("residual_start_" + tag, before[p], "dB");
-    b.figure("residual_end_" + tag, after[p], "dB");
-    b.figure("snr_end_" + tag, snr[p], "dB");
-    b.check(after[p] >= before[p] - 1.0, tag + " canceller residual fell from " + std::to_string(before[p]) + " to " +
-                                             std::to_string(after[p]) + " dB in the long DATA run");
-    b.check(std::fabs(snr[p] - entry.snr[p]) <= 0.5, tag + " slicer SNR " + std::to_string(snr[p]) +
-                                                          " dB at the end, reference " + std::to_string(entry.snr[p]));
+    b.figure("ffe_min_real_start_" + tag, ffe_min_real(ffe_start[p]), "");
+    b.figure("ffe_min_real_end_" + tag, ffe_min_real(ffe_end[p]), "");
+    b.figure("residual_start_" + tag, resid_start[p], "dB");
+    b.figure("residual_end_" + tag, resid_end[p], "dB");
+    b.figure("snr_start_" + tag, snr_start[p], "dB");
+    b.figure("snr_end_" + tag, snr_end[p], "dB");
+    b.figure("norm_change_" + tag, norm_end[p] - norm_start[p], "dB");
   }
+
+  // the channel must show the case, then the cancellers must hold
+  for (int p = 0; p < kPairs; ++p) {
+    const std::string tag = "pair " + std::to_string(p);
+    b.check(ffe_min_real(ffe_start[p]) < 0.0, tag + " FFE has no negative real response at the start of the long run, so the case is not exercised");
+    b.check(resid_end[p] >= resid_start[p] - 1.0, tag + " canceller residual fell from " + std::to_string(resid_start[p]) + " to " +
+                                                     std::to_string(resid_end[p]) + " dB in the long DATA run");
+    b.check(snr_end[p] >= snr_start[p] - 0.5, tag + " slicer SNR fell from " + std::to_string(snr_start[p]) + " to " +
+                                                  std::to_string(snr_end[p]) + " dB in the long DATA run");
+    b.check(std::fabs(norm_end[p] - norm_start[p]) <= 0.5, tag + " canceller coefficient norm moved " +
+                                                              std::to_string(norm_end[p] - norm_start[p]) + " dB in the long DATA run");
+  }
+  b.check(checked > 100000, "too few DATA decisions checked");
+  b.check(errors == 0, std::to_string(errors) + " symbol errors in the long DATA run on a noise-free channel");
 }
 
 // The timing loop and the FFE both follow a sampling-phase wander. The FFE
@@ -632,6 +702,10 @@ TB_TEST(adapt_wander) {
   cfg.wander_period = 16000.0;
   cfg.walk_step = 0.05;
   cfg.walk_limit = 6.0;
+  // the wander is a function of the absolute slot, so it already stands off
+  // zero at the first slot; the last slot presented before it is the reference
+  const int64_t before = b.last_slot();
+  b.check(before >= 0, "no ADC vector presented before the wander");
   const int64_t first = b.adc_vectors;
   const int64_t vectors = b.options.long_run ? 400000 : 100000;
   std::array<int64_t, kPairs> peak{};
@@ -650,7 +724,7 @@ TB_TEST(adapt_wander) {
     int64_t count = 0;
     for (int64_t s = first + (last - first) / 2; s < last; ++s) {
       const double w = cfg.wander_amplitude * std::sin(2.0 * M_PI * static_cast<double>(s * kLanes) / cfg.wander_period);
-      residual += std::pow(static_cast<double>(b.slot_phase(p, s)) - static_cast<double>(b.slot_phase(p, first)), 2);
+      residual += std::pow(static_cast<double>(b.slot_phase(p, s)) - static_cast<double>(b.slot_phase(p, before)), 2);
       wander += w * w;
       ++count;
     }
@@ -670,7 +744,8 @@ TB_TEST(adapt_wander) {
 // Timing loop closed during adaptation
 // ============================================================================
 
-// The loop runs from TRAIN on. The slicer SNR is held against the NumPy
+// The loop is enabled before QUIET and the schedule releases it at the end of
+// the FFE anneal in TRAIN. The slicer SNR is held against the NumPy
 // model run at the phase the loop settles on, interpolated in its table.
 TB_TEST(adapt_timing) {
   const AdaptRef ref = load_adapt_ref(b);
