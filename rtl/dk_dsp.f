@@ -8,10 +8,12 @@ rtl/thp/dk_thp_prep.sv
 rtl/thp/dk_thp_pair.sv
 rtl/thp/dk_thp.sv
 rtl/rx/dk_rxcond.sv
+rtl/canc/dk_csa_reduce.sv
 rtl/canc/dk_csa_tree.sv
 rtl/canc/dk_canc_coef.sv
 rtl/canc/dk_canc_fir.sv
 rtl/canc/dk_canc_rr.sv
+rtl/canc/dk_canc_rr_check.sv
 rtl/canc/dk_canc_err.sv
 rtl/canc/dk_canc_lms.sv
 rtl/canc/dk_echo.sv

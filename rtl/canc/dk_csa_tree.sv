@@ -22,163 +22,32 @@ module dk_csa_tree #(
 );
 
   // ==========================================================================
-  // Tree shape
+  // Compressor levels and padding stages
   // ==========================================================================
 
-  function automatic int unsigned reduce_count(input int unsigned count);
-    return (count / 3) * 2 + (count % 3);
-  endfunction
+  logic [Width-1:0] pair_sum;
+  logic [Width-1:0] pair_carry;
 
-  function automatic int unsigned count_at(input int unsigned level);
-    int unsigned count;
-    count = Operands;
-    for (int unsigned i = 0; i < level; i++) begin
-      count = reduce_count(count);
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned level_total();
-    int unsigned count;
-    int unsigned levels;
-    count  = Operands;
-    levels = 0;
-    while (count > 2) begin
-      count  = reduce_count(count);
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels    = level_total();
-  localparam int unsigned RegLevels = (Levels < Stages) ? Levels : Stages;
-  localparam int unsigned PadStages = Stages - RegLevels;
-  localparam int unsigned LastCount = count_at(Levels);
-
-  // register after level l when the running share of stages steps up
-  function automatic bit registered(input int unsigned level);
-    return (level * RegLevels) / Levels > ((level - 1) * RegLevels) / Levels;
-  endfunction
-
-  // ==========================================================================
-  // Levels of 3:2 compressors
-  // ==========================================================================
-
-  for (genvar l = 0; l <= Levels; l++) begin : g_level
-    localparam int unsigned Count = count_at(l);
-
-    logic             valid;
-    logic [Width-1:0] ops [Count];
-
-    if (l == 0) begin : g_input
-      assign valid = valid_i;
-      assign ops   = operand_i;
-    end else begin : g_reduce
-      localparam int unsigned PrevCount = count_at(l - 1);
-      localparam int unsigned Groups    = PrevCount / 3;
-      localparam int unsigned Rest      = PrevCount % 3;
-
-      logic [Width-1:0] comb [Count];
-
-      for (genvar g = 0; g < Groups; g++) begin : g_csa
-        logic [Width-1:0] a;
-        logic [Width-1:0] b;
-        logic [Width-1:0] c;
-
-        assign a = g_level[l-1].ops[3*g];
-        assign b = g_level[l-1].ops[3*g+1];
-        assign c = g_level[l-1].ops[3*g+2];
-
-        assign comb[2*g]   = a ^ b ^ c;
-        assign comb[2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-
-      for (genvar r = 0; r < Rest; r++) begin : g_pass
-        assign comb[2*Groups+r] = g_level[l-1].ops[3*Groups+r];
-      end
-
-      if (registered(l)) begin : g_reg
-        logic valid_q;
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            valid_q <= 1'b0;
-          end else begin
-            valid_q <= g_level[l-1].valid && !clear_i;
-          end
-        end
-
-        // data stages carry no reset, the valid bit qualifies them
-        always_ff @(posedge clk_i) begin
-          if (g_level[l-1].valid) begin
-            ops <= comb;
-          end
-        end
-
-        assign valid = valid_q;
-      end else begin : g_comb
-        assign valid = g_level[l-1].valid;
-        assign ops   = comb;
-      end
-    end
-  end : g_level
-
-  // ==========================================================================
-  // Padding stages for short trees
-  // ==========================================================================
-
-  logic [Width-1:0] last_sum;
-  logic [Width-1:0] last_carry;
-
-  if (LastCount == 1) begin : g_one
-    assign last_sum   = g_level[Levels].ops[0];
-    assign last_carry = '0;
-  end else begin : g_two
-    assign last_sum   = g_level[Levels].ops[0];
-    assign last_carry = g_level[Levels].ops[1];
-  end
-
-  for (genvar s = 0; s <= PadStages; s++) begin : g_pad
-    logic             valid;
-    logic [Width-1:0] sum;
-    logic [Width-1:0] carry;
-
-    if (s == 0) begin : g_head
-      assign valid = g_level[Levels].valid;
-      assign sum   = last_sum;
-      assign carry = last_carry;
-    end else begin : g_stage
-      logic             valid_q;
-      logic [Width-1:0] sum_q;
-      logic [Width-1:0] carry_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          valid_q <= 1'b0;
-        end else begin
-          valid_q <= g_pad[s-1].valid && !clear_i;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (g_pad[s-1].valid) begin
-          sum_q   <= g_pad[s-1].sum;
-          carry_q <= g_pad[s-1].carry;
-        end
-      end
-
-      assign valid = valid_q;
-      assign sum   = sum_q;
-      assign carry = carry_q;
-    end
-  end : g_pad
+  dk_csa_reduce #(
+    .Operands (Operands),
+    .Width    (Width),
+    .Stages   (Stages)
+  ) u_reduce (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clear_i   (clear_i),
+    .valid_i   (valid_i),
+    .operand_i (operand_i),
+    .valid_o   (valid_o),
+    .sum_o     (pair_sum),
+    .carry_o   (pair_carry)
+  );
 
   // ==========================================================================
   // Carry-propagate add
   // ==========================================================================
 
-  assign valid_o = g_pad[PadStages].valid;
-  assign sum_o   = g_pad[PadStages].sum + g_pad[PadStages].carry;
+  assign sum_o = pair_sum + pair_carry;
 
   // ==========================================================================
   // Assertions

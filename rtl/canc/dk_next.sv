@@ -182,65 +182,24 @@ module dk_next
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Round robin: while the cancellers are enabled and the selected source
-  // keeps delivering unflagged error vectors, seen at the ports, every block
-  // is written within eight clocks.
-  localparam int unsigned LineDepth = 6;
-  localparam int unsigned AgeWidth  = 4;
+  dk_canc_rr_check #(
+    .ApBuild (ApBuild)
+  ) u_rr_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (ctrl_i.flush),
+    .rate_i        (ctrl_i.rate),
+    .enable_i      (adapt_i.next_en),
+    .quiet_sel_i   (adapt_i.canc_quiet),
+    .quiet_valid_i (canc_valid_i),
+    .quiet_mode_i  (canc_mode_i),
+    .quiet_flags_i (canc_flags_i),
+    .adj_valid_i   (adj_i.valid),
+    .adj_flag_i    (adj_i.flag),
+    .upd_apply_i   (upd_apply),
+    .upd_block_i   (upd_block)
+  );
 
-  logic                                  quiet_seen_q;
-  logic [LineDepth-1:0]                  quiet_line_q;
-  logic [LineDepth-1:0]                  adj_line_q;
-  logic [LineDepth-1:0]                  source_line;
-  logic [LineDepth-1:0]                  window_mask;
-  logic                                  fed;
-  logic [AgeWidth-1:0]                   run_q;
-  logic [AgeWidth-1:0]                   run_now;
-  logic [CancBlocks-1:0][AgeWidth-1:0]   age_q;
-  logic [CancBlocks-1:0][AgeWidth-1:0]   age_now;
-  logic [CancBlocks-1:0]                 age_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_seen_q <= 1'b0;
-      quiet_line_q <= '0;
-      adj_line_q   <= '0;
-    end else if (ctrl_i.flush) begin
-      quiet_seen_q <= 1'b0;
-      quiet_line_q <= '0;
-      adj_line_q   <= '0;
-    end else begin
-      quiet_seen_q <= canc_valid_i && (canc_mode_i == ModeQuiet)
-                   && !(canc_flags_i.clip || canc_flags_i.impulse);
-      quiet_line_q <= {quiet_line_q[LineDepth-2:0], quiet_seen_q};
-      adj_line_q   <= {adj_line_q[LineDepth-2:0], adj_i.valid && !adj_i.flag};
-    end
-  end
-
-  // bit d - 1 of a line is an arrival d clocks ago, written d = 2 .. S + 1
-  assign window_mask = LineDepth'(((1 << (1 << strobe_shift(ctrl_i.rate, ApBuild))) - 1) << 1);
-  assign source_line = adapt_i.canc_quiet ? quiet_line_q : adj_line_q;
-  assign fed         = adapt_i.next_en && !ctrl_i.flush && (|(source_line & window_mask));
-  assign run_now     = !fed ? '0 : (run_q == '1) ? run_q : run_q + 1'b1;
-
-  for (genvar b = 0; b < CancBlocks; b++) begin : g_age
-    assign age_now[b] = (upd_apply && (upd_block == b)) ? '0
-                      : (age_q[b] == '1)               ? age_q[b]
-                      :                                  age_q[b] + 1'b1;
-    assign age_ok[b]  = (age_now[b] < AgeWidth'(CancBlocks));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= '0;
-      age_q <= '1;
-    end else begin
-      run_q <= run_now;
-      age_q <= age_now;
-    end
-  end
-
-  `DK_ASSERT(a_blocks_within_eight, run_now >= AgeWidth'(CancBlocks) |-> &age_ok, clk_i, rst_ni)
   `DK_ASSERT(a_flagged_no_update, upd_flagged |=> u_coef.coef_q == $past(u_coef.bus_only),
              clk_i, rst_ni)
 `endif
