@@ -18,6 +18,7 @@ rtl/canc/dk_canc_err.sv
 rtl/canc/dk_canc_lms.sv
 rtl/canc/dk_echo.sv
 rtl/canc/dk_next.sv
+rtl/rx/dk_flag_window.sv
 rtl/rx/dk_ffe_lms.sv
 rtl/rx/dk_ffe_adjoint.sv
 rtl/rx/dk_ffe.sv

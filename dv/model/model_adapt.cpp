@@ -148,7 +148,7 @@ void Model::State::stage_dfe_update(const RxVector& v) {
 void Model::State::stage_ffe_update(const RxVector& v) {
   if (!training_or_data(v.mode) || !super.adapt.ffe_en) return;
   const int window = lanes == 2 ? 12 : 23;
-  const int shift  = super.adapt.ffe_shift;
+  const int shift  = super.ffe_shift_prev;   // read one cycle before the write
 
   for (int p = 0; p < kPairs; ++p) {
     if (window_flagged(p, v.seq, window + 1)) continue;

@@ -340,6 +340,7 @@ struct Adapt {
 
 struct Super {
   Adapt adapt;
+  int   ffe_shift_prev;     // FFE step shift of the previous cycle
 
   // schedule registers
   int      phase;

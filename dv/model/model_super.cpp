@@ -191,6 +191,7 @@ void Model::State::super_begin(const PortsIn& in) {
 
 void Model::State::super_end(const PortsIn& in, bool strobe) {
   Super& s = super;
+  s.ffe_shift_prev = s.adapt.ffe_shift;
   const int  sampled   = in.mode & 3;
   const bool off_train = strobe && sampled != kModeTrain;
 

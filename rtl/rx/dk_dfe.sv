@@ -46,7 +46,6 @@ module dk_dfe
 
   localparam int unsigned HistDepth   = DfeTaps + 2 * Lanes;
   localparam int unsigned Window      = (Lanes == 2) ? 24 : 48;
-  localparam int unsigned CountWidth  = $clog2(Window + 1);
   localparam int unsigned IndexWidth  = $clog2(DfeTaps);
   localparam int unsigned SumWidth    = 27;
   localparam int unsigned GradWidth   = ErrWidth + 1;
@@ -387,25 +386,18 @@ module dk_dfe
   // Update window flag
   // ==========================================================================
 
-  // vectors still inside the window of the last flagged vector
-  logic [CountWidth-1:0] flag_count_q;
-  logic                  in_flagged;
+  logic in_window;
 
-  assign in_flagged = (ffe_flags_i != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flag_count_q <= '0;
-    end else if (ctrl_i.flush) begin
-      flag_count_q <= '0;
-    end else if (arrive) begin
-      if (in_flagged) begin
-        flag_count_q <= CountWidth'(Window);
-      end else if (flag_count_q != '0) begin
-        flag_count_q <= flag_count_q - 1'b1;
-      end
-    end
-  end
+  dk_flag_window #(
+    .Window (Window)
+  ) u_flag_window (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .flush_i   (ctrl_i.flush),
+    .valid_i   (arrive),
+    .flagged_i (ffe_flags_i != '0),
+    .window_o  (in_window)
+  );
 
   // ==========================================================================
   // Summing-point register (c+17)
@@ -431,7 +423,7 @@ module dk_dfe
       if (ffe_valid_i) begin
         tag17_q.mode  <= ffe_mode_i;
         tag17_q.flags <= ffe_flags_i;
-        tag17_q.clean <= !in_flagged && (flag_count_q == '0);
+        tag17_q.clean <= !in_window;
         soft_q        <= soft_d;
         unfold_q      <= ffe_unfold_i;
       end

@@ -61,7 +61,6 @@ module dk_ffe
   localparam int unsigned RoundShift  = 13;
   localparam int unsigned YrWidth     = SumWidth - RoundShift;
   localparam int unsigned Window      = ffe_window_of(Lanes);
-  localparam int unsigned CountWidth  = $clog2(Window + 1);
   localparam int unsigned InitShift   = FfeGuardWidth;
 
   // stage numbers are clocks after the ADC strobe
@@ -123,28 +122,19 @@ module dk_ffe
   // Error window flag (c+20)
   // ==========================================================================
 
-  // The count holds the number of vectors still inside the window of the
-  // last flagged vector, so the error and adjoint windows need no flag line.
-  logic                  err_flagged;
-  logic                  window_flag;
-  logic [CountWidth-1:0] flag_count_q;
+  // one count serves the update and the adjoint
+  logic window_flag;
 
-  assign err_flagged = err_flags_i != '0;
-  assign window_flag = err_flagged || (flag_count_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flag_count_q <= '0;
-    end else if (ctrl_i.flush) begin
-      flag_count_q <= '0;
-    end else if (err_valid_i) begin
-      if (err_flagged) begin
-        flag_count_q <= CountWidth'(Window);
-      end else if (flag_count_q != '0) begin
-        flag_count_q <= flag_count_q - 1'b1;
-      end
-    end
-  end
+  dk_flag_window #(
+    .Window (Window)
+  ) u_flag_window (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .flush_i   (ctrl_i.flush),
+    .valid_i   (err_valid_i),
+    .flagged_i (err_flags_i != '0),
+    .window_o  (window_flag)
+  );
 
   // ==========================================================================
   // Tap update (c+21 to c+23)
@@ -154,6 +144,17 @@ module dk_ffe
   logic                                 upd_flag;
   logic [FfeTaps-1:0][FfeCoefWidth-1:0] upd_coef;
   logic [FfeTaps-1:0]                   upd_sat;
+  logic [AdaptStepWidth-1:0]            step_shift_q;
+
+  // The step shift is taken one cycle before the write, so the shifter
+  // starts at a register rather than at the supervisor's logic.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_shift_q <= '0;
+    end else begin
+      step_shift_q <= adapt_i.ffe_shift;
+    end
+  end
 
   dk_ffe_lms #(
     .Lanes (Lanes)
@@ -168,7 +169,7 @@ module dk_ffe
     .err_window_flag_i (window_flag),
     .err_i             (err_i),
     .enable_i          (adapt_i.ffe_en),
-    .shift_i           (adapt_i.ffe_shift),
+    .shift_i           (step_shift_q),
     .coef_i            (coef_q),
     .upd_o             (upd_write),
     .upd_flag_o        (upd_flag),
@@ -216,16 +217,18 @@ module dk_ffe
     end
   end
 
-  // a saturated update counts even when a bus write or the init replaces it
-  logic upd_sat_q;
+  // A saturated update counts even when a bus write or the init replaces it.
+  // The flags of the taps are combined after the register to keep them off
+  // the shifter path.
+  logic [FfeTaps-1:0] upd_sat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_q    <= '0;
-      upd_sat_q <= 1'b0;
+      upd_sat_q <= '0;
     end else begin
       coef_q    <= coef_d;
-      upd_sat_q <= upd_write && (upd_sat != '0);
+      upd_sat_q <= upd_write ? upd_sat : '0;
     end
   end
 
@@ -426,7 +429,7 @@ module dk_ffe
   assign ffe_unfold_o = res_q[OutStage].unfold;
 
   // receive clamp (c+20), update saturation and adjoint clamp share the event
-  assign sat_evt_o = (tag_q[EvtStage].sat || upd_sat_q || adj_clamp) && !ctrl_i.flush;
+  assign sat_evt_o = (tag_q[EvtStage].sat || (upd_sat_q != '0) || adj_clamp) && !ctrl_i.flush;
 
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, req_word[9:TapIdxWidth],

@@ -48,6 +48,7 @@ module dk_ffe_lms
   localparam int unsigned StepWidth = GradWidth + 1;
   localparam int unsigned NextWidth = StepWidth + 1;
   localparam int unsigned TopWidth  = NextWidth - FfeCoefWidth + 1;
+  localparam int unsigned NearWidth = FfeCoefWidth + 2;
 
   localparam logic [FfeCoefWidth-1:0] CoefMax = {1'b0, {(FfeCoefWidth-1){1'b1}}};
   localparam logic [FfeCoefWidth-1:0] CoefMin = {1'b1, {(FfeCoefWidth-1){1'b0}}};
@@ -207,7 +208,9 @@ module dk_ffe_lms
   // W + ~(h5 >>> 2) + ~(h7 >>> 2) + 2 - f, f being the carry of the four low
   // bits. The shift is read in this cycle, so the rounding costs no adder and
   // the add is a written-out parallel prefix, because a mapped ripple adder
-  // does not fit behind the shifter.
+  // does not fit behind the shifter. A single step beyond 29 bits always
+  // saturates the tap, so those taps add only NearWidth bits and take the
+  // clamp from the step's own top bits.
   function automatic logic [NextWidth-1:0] prefix_add(input logic [NextWidth-1:0] x,
                                                       input logic [NextWidth-1:0] y,
                                                       input logic             carry);
@@ -238,8 +241,14 @@ module dk_ffe_lms
   logic [1:0]                  pair_half;
   logic [NextWidth-1:0]        next_w [Taps];
   logic [TopWidth-1:0]         next_top;
+  logic [NearWidth-1:0]        near_w;
+  logic [2:0]                  near_top;
+  logic [3:0]                  step_top;
+  logic                        step_far;
 
   always_comb begin
+    upd_coef_o = '0;
+    upd_sat_o  = '0;
     for (int k = 0; k < Taps; k++) begin
       step_h[k] = $signed({grad_q[k], 1'b0}) >>> shift_i;
     end
@@ -255,6 +264,12 @@ module dk_ffe_lms
       pair_sum   = '0;
       pair_carry = '0;
       step_inv   = '0;
+      next_w[k]  = '0;
+      next_top   = '0;
+      near_w     = '0;
+      near_top   = '0;
+      step_top   = '0;
+      step_far   = 1'b0;
       if (tag_q[WriteStage].data && ((k == TapBefore) || (k == TapAfter))) begin
         pair_sum   = coef_ext ^ before_inv ^ after_inv;
         pair_carry = {(coef_ext[NextWidth-2:0] & before_inv[NextWidth-2:0])
@@ -262,17 +277,29 @@ module dk_ffe_lms
                       | (before_inv[NextWidth-2:0] & after_inv[NextWidth-2:0]),
                       pair_half == 2'd0};
         next_w[k]  = prefix_add(pair_sum, pair_carry, pair_half != 2'd2);
-      end else begin
-        step_inv   = ~NextWidth'(step_h[k] >>> 1);
-        next_w[k]  = prefix_add(coef_ext, step_inv, !step_h[k][0]);
-      end
 
-      next_top     = next_w[k][NextWidth-1:FfeCoefWidth-1];
-      upd_sat_o[k] = !((&next_top) || !(|next_top));
-      if (upd_sat_o[k]) begin
-        upd_coef_o[k] = next_top[TopWidth-1] ? CoefMin : CoefMax;
+        next_top     = next_w[k][NextWidth-1:FfeCoefWidth-1];
+        upd_sat_o[k] = !((&next_top) || !(|next_top));
+        if (upd_sat_o[k]) begin
+          upd_coef_o[k] = next_top[TopWidth-1] ? CoefMin : CoefMax;
+        end else begin
+          upd_coef_o[k] = next_w[k][FfeCoefWidth-1:0];
+        end
       end else begin
-        upd_coef_o[k] = next_w[k][FfeCoefWidth-1:0];
+        step_inv = ~NextWidth'(step_h[k] >>> 1);
+        near_w   = NearWidth'(prefix_add(coef_ext, step_inv, !step_h[k][0]));
+        step_top = 4'(step_h[k] >>> (FfeCoefWidth + 1));
+        step_far = !((&step_top) || !(|step_top));
+        near_top = near_w[NearWidth-1:FfeCoefWidth-1];
+
+        upd_sat_o[k] = step_far || !((&near_top) || !(|near_top));
+        if (step_far) begin
+          upd_coef_o[k] = step_top[3] ? CoefMax : CoefMin;
+        end else if (upd_sat_o[k]) begin
+          upd_coef_o[k] = near_top[2] ? CoefMin : CoefMax;
+        end else begin
+          upd_coef_o[k] = near_w[FfeCoefWidth-1:0];
+        end
       end
     end
   end
