@@ -45,15 +45,17 @@ elab-%:
 -include dv/tb/tb.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
-test: test-model test-thp test-ckpt
+test: test-model test-thp test-ckpt test-ckpt-bench
 	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================
 # Mutants: deliberate test bugs, each applied to a copy of rtl/
 # ============================================================================
 
+MUTANT_FLAGS ?=
+
 mutants:
-	bash dv/mutants/run.sh
+	bash dv/mutants/run.sh $(MUTANT_FLAGS)
 
 # ============================================================================
 # Synthesis

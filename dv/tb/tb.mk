@@ -33,8 +33,13 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(TB_ROOT)/dv/model/*.h) $(TB_RO
 # ccache, when present, keeps the harness and unchanged modules across
 # mutant builds
 TB_OBJCACHE  := $(shell command -v ccache 2>/dev/null)
+TB_VJOBS     ?= 2
+TB_OPT       ?= -O2
 
-TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
+# Generated files are compiled one by one instead of in groups, so a change in
+# one module recompiles only its own files and ccache serves the rest.
+TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j $(TB_VJOBS) --output-groups 0 \
+                -Wno-fatal -Wno-lint -Wno-style \
                 --assert --x-assign unique --x-initial unique \
                 -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb
 
@@ -45,7 +50,7 @@ $(TB_BUILD)/top_$(1)/Vtb: $(TB_RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) 
 	@rm -f $$@
 	@echo "verilator: top_$(1)"
 	@cd $(TB_ROOT) && $(TB_VERILATOR) -GApBuild=$(2) --Mdir $(TB_BUILD)/top_$(1) \
-	  -CFLAGS "-O2 -I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
+	  -CFLAGS "$(TB_OPT) -I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
 	  $(TB_RTL_ARGS) $(TB_SRCS) $(TB_MODEL_SRCS) > $(TB_BUILD)/top_$(1).log 2>&1 \
 	  || (tail -n 60 $(TB_BUILD)/top_$(1).log; exit 1)
 endef

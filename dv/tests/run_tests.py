@@ -42,6 +42,9 @@ def test_list(long_run=False):
     add("canc_rates", seed=6)
     add("tim_pairs_frozen", seed=6)
     add("canc_step_wide", seed=6)
+    add("canc_manual_modes", seed=6)
+    add("canc_manual_modes_2g5", seed=6)
+    add("canc_clamp_limits", seed=6)
     add("canc_rates_ap", build="ap", seed=6)
     for name in ("adc_missing", "adc_offstrobe", "underrun", "load_faults", "load_in_data", "apb_unmapped"):
         add(name, seed=7)
