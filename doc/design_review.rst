@@ -39,8 +39,8 @@ The table below lists the findings of the first review.
    * - R3
      - serious
      - A divergence starting with a snapshot made the diverged set the valid bank.
-     - Snapshots are promoted only after a probation longer than detection plus MSE settling.
-     - Not built yet (checkpoint)
+     - Snapshots are promoted only after a probation longer than detection plus MSE settling (Interface Specification, section 15.2). The pending state and the bank that stays valid are built in ``dk_ckpt``.
+     - Bank states and commands: ``coincide`` and ``bank_commands`` of ``make test-ckpt``. Probation not built yet (supervisor)
    * - R4
      - serious
      - No divergence baseline before the first snapshot or after a rate change. 10G coefficients kept at 2.5G.
@@ -131,7 +131,7 @@ against the design as built.
      - moderate
      - Echo and NEXT updates after the FFE are scaled by the FFE response relative to its cursor, which can be negative, so the cancellers drift at those frequencies.
      - The canceller update error is filtered with the time-reversed FFE taps (adjoint LMS). The history is longer by that delay.
-     - Built. ``adapt_drift`` (``make test-long``) has no channel yet whose trained FFE shows a negative response, so the case is not exercised (Disko-DSP Known Issues)
+     - Built. ``adapt_drift`` (``make test-long``) on a channel whose FFE has a negative real response relative to its cursor; the FFE is loaded from the case, because blind training did not reach such an FFE
    * - S3
      - serious
      - A permitted phase movement of one symbol puts the leading echo of a newer symbol outside the canceller window.
@@ -141,7 +141,7 @@ against the design as built.
      - moderate
      - In DATA an adaptive FFE follows a slow phase drift, so the detector loses its restoring force and the phase wanders.
      - In DATA the FFE taps beside the cursor keep their difference from the end of training. Both models follow the same rule.
-     - Built and compared bit for bit in every DATA phase of the adaptive tests. ``adapt_wander`` (``make test-long``) measures the phase and the FFE centroid
+     - Built and compared bit for bit in every DATA phase of the adaptive tests. ``adapt_wander`` (``make test-long``): residual 1.8 to 1.9 codes rms against a 17 codes rms wander, FFE centroid unmoved
    * - S5
      - serious
      - The look-ahead set takes about 100 clocks to compute, but the first DATA symbols are due at once.
@@ -238,13 +238,13 @@ as first landed found the cases below.
    * - C5
      - moderate
      - Only ``dk_thp`` had mutants.
-     - The shares of every unit with passing tests were drawn with the committed script. Their run did not finish before this release, so they are not yet in the table.
-     - Open (Disko-DSP Known Issues)
+     - The shares of every unit with passing tests were drawn with the committed script before any run, half from control logic: 33 rows over the eleven units, three of them for ``dk_ckpt``. Survivors got new tests (``canc_manual_modes``, ``canc_clamp_limits``) or a netlist equivalence check, and one row is waived.
+     - ``make mutants`` in CI
    * - C6
      - minor
      - A self-test script planted faults in a model copy outside CI.
-     - Removed. The mutant table does that job.
-     - None needed
+     - Removed. The mutant table does that job for the design. The ``dk_ckpt`` testbench's own self-test, which plants nine faults in its model standing in for the design, runs in ``make test`` (``test-ckpt-bench``).
+     - ``make test``
 
 6 Budgets
 =========

@@ -936,7 +936,8 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
 * ``dk_super`` drives ``adapt_t`` to every pair: the loop holds, the
   canceller enables, error source and step shift, the FFE enable, step shift
   and initialization pulse, the DFE enable, update enable and initialization
-  pulse. Units read it in the cycle in which they write an update.
+  pulse. Units read it in the cycle in which they write an update, except
+  the FFE step shift, which is read one cycle earlier (section 12.2).
 * ``dk_ffe`` delivers the adjoint error vector of section 12.3 with its valid
   bit and flag to the pair's ``dk_echo`` and ``dk_next`` in its arrival cycle.
 * Every coefficient holder takes ``cbus_req_t`` and answers with ``cbus_rsp_t``
@@ -952,7 +953,8 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
 The echo and NEXT cancellers, the FFE and the DFE adapt by least-mean-squares
 updates of their stored coefficients. Each update is enabled by the
 supervisor (section 13) and reads its step shift from it in the cycle in which
-the update is written. ``rnd(v, s)`` is the shift rounded half up of section
+the update is written, except the FFE, which reads it one cycle earlier
+(section 12.2). ``rnd(v, s)`` is the shift rounded half up of section
 6.2. Each stored coefficient saturates at its stated width. A saturated
 update raises the unit's event (``sat_echo``, ``sat_next``, ``sat_ffe`` or
 ``sat_dfe``), reported in the cycle after the update is written, also when a
@@ -988,7 +990,8 @@ canceller outputs ``C`` that the filter used::
 In DATA the two taps beside the cursor move together: ``u[5]`` and ``u[7]``
 are both replaced by ``(u[5] + u[7]) >>> 1`` before the saturating add, so
 their difference keeps its value from the end of training. The update of
-vector ``w`` is written at the end of cycle ``c_adc(w) + 23``. It is made when
+vector ``w`` is written at the end of cycle ``c_adc(w) + 23`` with the step
+shift ``Sf`` the supervisor drives in cycle ``c_adc(w) + 22``. It is made when
 the vector's mode is TRAIN or DATA and the FFE is enabled, and it is
 suppressed when any of the vectors ``w - Wf`` to ``w`` is flagged, with
 ``Wf = 12`` for ``P = 2`` and ``Wf = 23`` for ``P = 1``.

@@ -14,9 +14,11 @@ their reset values, as the Interface Specification states in section 15.
 
    * - Unit
      - Effect
-   * - ``dk_ckpt``
-     - No snapshot store, rollback or SECDED. The coefficient bus is driven
-       by ``dk_regs`` alone.
+   * - ``dk_ckpt`` in the top level
+     - ``dk_ckpt`` is built and passes its unit testbench (``make
+       test-ckpt``) but is not placed in ``dk_dsp``. The coefficient bus is
+       driven by ``dk_regs`` alone, and ``CKPT_INJECT``, ``CKPT_STATUS`` and
+       the checkpoint statistics are not in the register map.
    * - ``dk_super``, recovery part
      - No divergence detection, rollback or escalation. ``fr_req_o`` stays 0
        and ``fr_ack_i`` is unused. A rate change flushes the data path and
@@ -43,16 +45,25 @@ list is the authority, and this section groups its entries.
      - Blind decision-directed training does not converge on the 100 m
        channel at 10G (``b1`` near 1.6) and in the ap build at 5G, so no
        export takes place. The NumPy model of the same algorithm fails the
-       same way. Training against the known PAM2 sequence of the PCS, or
-       holding the FFE's far taps in TRAIN, are the candidate fixes.
+       same way, for two reasons. With the FFE and the DFE adapting together
+       from the cursor-only start, the loop locks to solutions that are not
+       the data (inverted, one symbol late, or a collapsed FFE sustained by
+       the DFE). Holding the FFE for the first strobes of TADP removes that
+       lock in the NumPy model. The FFE regressor also has an eigenvalue
+       spread of 5,360 at 100 m 10G (19 at 30 m), step shift 7 is unstable
+       and at shift 8 the slowest mode takes about 126,000 vectors, so even
+       with the hold TRAIN reaches only 25 to 29 dB after 120,000 vectors.
+       No register setting within the Interface Specification was found that
+       converges. A fix needs a change to the FFE update itself.
    * - other ``adapt_*`` entries
-     - Slicer SNR of one pair a little more than 0.5 dB below the NumPy
-       reference, or symbol errors at 100 m 5G; the FFE and DFE split after
-       blind training is path dependent. Each entry gives its figure.
-   * - ``adapt_timing``
-     - With the timing loop running from TRAIN the phase moves after the
-       QUIET canceller training, and the 30 m 10G slicer SNR settles at
-       30.7 dB against 44.4 dB at a fixed phase.
+     - Slicer SNR of one pair 0.50 to 0.77 dB away from the NumPy reference
+       (``adapt_30m_2g5`` is 0.56 dB above it), or symbol errors at 100 m 5G,
+       where the NumPy model settles two pairs near 29 dB as well. The FFE
+       hardly moves in DATA at the floor step, so the end point is set by
+       the path through TRAIN. Over three data seeds each model spans about
+       1 dB on one pair (55 m 10G: NumPy 37.57 to 39.00 dB, bit-exact 38.23
+       to 38.89 dB), so a single-run comparison at 0.5 dB cannot be resolved
+       with these settings. Each entry gives its figure.
    * - ``thp_full.partner_loss``, ``thp_ap.partner_loss``
      - Partner-side loss of the precoder against a double-precision direct
        form on the 100 m 10G sets: 0.104 dB (full) and 0.101 dB (ap) on the
@@ -84,10 +95,26 @@ weaknesses found by probes and by reasoning.
        ``b1 = 0.5`` with every decision one symbol late. An independent
        evaluation of the specification stayed in it for one stimulus sequence
        of 64,000 symbols. ``adapt_dfe_boundary`` passes with its fixed seed.
-   * - S2 case not exercised
-     - No channel has been found whose trained FFE has a negative real
-       response relative to its cursor, so ``adapt_drift`` cannot show the
-       adjoint rule at work. The rule is built and compared bit for bit.
+   * - S2 channel not reached by training
+     - ``adapt_drift`` loads an FFE with a negative real response relative to
+       its cursor from the case ``ch_30m_10g_late``. Blind training on that
+       channel, and on bridged-tap channels tried, ends at an FFE with a
+       positive response (31 to 39 dB against 44 dB with the MMSE
+       equalizer), so the case is not reached through the schedule.
+   * - Export of a collapsed set
+     - At 100 m 10G with ``FFE_START`` 5 the NumPy model reaches a TRAIN MSE
+       below ``EXPORT_MSE`` with the FFE collapsed (combined cursor gain
+       0.02), so the MSE trigger of section 13.4 can export a meaningless
+       set. The symbol check in DATA would show it; the trigger does not.
+   * - Close comparisons
+     - ``adapt_30m_10g`` and ``adapt_30m_5g_noisy_ap`` pass with one pair
+       0.49 dB below the NumPy reference, inside the seed spread described
+       in section 2.
+   * - Timing hold in TRAIN
+     - The timing loop receives no update in TADP until the FFE anneal ends
+       (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 vectors with
+       the test settings). In slave mode a frequency offset is not tracked in
+       that time, and the loop starts with the phase error it built up.
    * - Combinational paths between units
      - The committed coefficient write leaves ``dk_regs`` in the commit
        strobe cycle, so the strobe register of ``dk_timing`` reaches the

@@ -21,7 +21,12 @@ block exports. A double-precision NumPy model of the same algorithm gives the
 reference slicer SNR.
 
 ``dk_thp`` also has a unit testbench, which compares the precoder with the
-bit-exact model and with a double-precision direct-form precoder.
+bit-exact model and with a double-precision direct-form precoder. ``dk_ckpt``
+has a unit testbench (``make test-ckpt``) with its own cycle model written from
+the Interface Specification, section 14. It models every coefficient holder of
+the build, with reads answered two cycles after the request, writes landing one
+cycle later and random adaptation updates in between, and compares the bus,
+the events and the status with the model every cycle.
 
 2 Test list
 ===========
@@ -134,8 +139,9 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
        DFE only: the feedback across the two lanes of a vector locks with no
        decision errors in the last quarter, and the export follows.
    * - ``adapt_timing``
-     - The timing loop running together with adaptation, the SNR at the
-       settled phase against the NumPy model's SNR-against-phase table.
+     - The timing loop enabled from QUIET and released by the schedule at the
+       end of the FFE anneal, the SNR at the settled phase against the NumPy
+       model's SNR-against-phase table.
    * - ``sched_phases``, ``reset_mid_schedule``
      - Schedule phases and timers over ``SUPER_STATUS``, holds and
        initialization, and a reset in mid-schedule with an access in the
@@ -157,14 +163,55 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
    * - ``partner_loss`` (unit)
      - Partner-side loss of the precoder against a double-precision direct
        form on the 100 m 10G coefficient sets.
-   * - ``adapt_drift``, ``adapt_wander`` (``make test-long``)
-     - Long DATA runs for the adjoint canceller rule and for the phase and
-       FFE centroid under timing wander.
+   * - ``canc_manual_modes``, ``canc_manual_modes_2g5``
+     - With ``SCHED_EN`` clear and the echo and NEXT updates enabled, direct
+       mode changes between QUIET, DATA and TRAIN: an echo tap moved off its
+       case value is updated in every mode and, in QUIET, moves back toward
+       it.
+   * - ``canc_clamp_limits``
+     - The canceller output clamped at both limits, seen at the slicer
+       through one FFE tap, with the echo saturation events counted.
+   * - ``ckpt_*`` (unit)
+     - SECDED code against an independent computation (every single-bit error
+       corrected, every double-bit error detected); snapshots with and without
+       APB traffic, promotion and rollback with every holder word checked;
+       every abandon cause, also in the completion cycle; bank commands on
+       every state and every pair of coinciding commands; rollback with no
+       valid bank; single and double injected errors; stop and flush during a
+       rollback; reset in mid-snapshot and mid-rollback with an access in the
+       first cycle after it; a random mix. Both builds.
+   * - ``adapt_drift`` (``make test-long``)
+     - A million DATA vectors on ``ch_30m_10g_late``, the 30 m 10G channel
+       sampled 5/16 symbol late, whose FFE (loaded from the case with the
+       precoders, because blind training does not reach it) has a negative
+       real response relative to its cursor above about 0.6 of Nyquist. The
+       cancellers train from zero in QUIET and adapt at ``CANC_D`` 11. The
+       test checks the negative response, and that the echo and NEXT
+       residual and the slicer SNR do not fall by more than 1 dB and 0.5 dB
+       and the canceller norm moves less than 0.5 dB. Plain-error LMS loses up
+       to 20 dB of residual on the same run in the NumPy model.
+   * - ``adapt_wander`` (``make test-long``)
+     - Phase word peak, sampling-phase residual against the last slot before
+       a 17 codes rms wander (at most a quarter of it) and the FFE centroid
+       (at most 0.25 taps) over 400,000 DATA vectors.
 
-3 Cases for units not yet built
+3 Mutants
+=========
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+``rtl/`` and runs the test the row names. The rows are deliberate test bugs,
+never a switch in the design. They were drawn by ``dv/mutants/draw.sh`` (half
+from control logic) before any run, 33 rows over the eleven units. A row is
+killed when its test fails, the cycle watchdog included. A build error or a
+wall-clock time-out is no kill. A row whose mutation leaves the optimized
+Yosys netlist of its module unchanged is equivalent, and a waived row carries
+its reason in ``dv/mutants/waivers.tsv``. The target fails on any survivor.
+
+4 Cases for units not yet built
 ===============================
 
-The cases below wait for the checkpoint and the recovery supervisor.
+The cases below wait for the recovery supervisor and for ``dk_ckpt`` in the
+top level.
 
 * A diverged FFE on a link at 26 dB slicer SNR is detected by the MSE ceiling
   within 4,096 symbols, and a snapshot taken in that state is not promoted.
