@@ -132,30 +132,39 @@ weaknesses found by probes and by reasoning.
        timers, which differ from the reset values: CANC_Q 6, CANC_T 12,
        CANC_D 13, DFE_SHIFT 5, ANNEAL 4096, Q_SETTLE and T_SETTLE 256,
        EXPORT_MSE 0xC00, EXPORT_DWELL 0x800.
-   * - Mutant shares
-     - The mutant table holds only the precoder share. The shares of the
-       other units were drawn but their run did not finish before this
-       release, so they are not in the table and not in CI.
+   * - Mutants of the checkpoint
+     - The ``dk_ckpt`` rows run against its unit testbench. The unit is not in
+       the top level, so no top-level test can catch a fault in it yet.
+   * - Canceller adaptation in DATA at the reset step
+     - With ``CANC_D`` at its reset value, an echo tap pushed off its value
+       moved back only 632 LSB in a DATA run at 10G, against 137,000 to
+       643,000 LSB in QUIET, and moved 2,900 LSB further away at 2.5G
+       (``canc_manual_modes``, model and design agree). The specification
+       states no rate for DATA tracking.
+   * - ``canc_step_wide``
+     - Its tap-movement figure is 0 LSB on the correct design, so it shows
+       that wide step fields are carried to the cancellers only through the
+       comparison with the model, not through its own figure.
    * - Full-size synthesis
-     - ``make synth`` did not complete. The adaptive ``dk_echo`` at 256 taps,
-       ``dk_next``, the whole ``dk_thp`` and the ap build have no synthesis
-       figures yet.
-   * - ``dk_ffe`` timing
-     - One pair's FFE with its update logic misses 2.5 ns at the slow corner
-       by 107 to 111 ps in the last two runs (``make syn-ffe``, about 289,000
-       cells). Every violating path runs from the FFE step shift input through
-       the shifter and the saturating add to a tap register in the write
-       cycle. Reading the step shift one cycle before the write, so that it
-       can be registered, is the proposed fix.
+     - ``make synth`` finished its full-build runs of ``dk_echo`` (807,557
+       cells, +290 ps) and ``dk_next`` (606,981 cells, +271 ps) after about
+       2.5 hours each in technology mapping. The whole ``dk_thp``, the ap
+       build of every unit and the remaining full-build runs did not finish
+       within the release, so those units have figures from ``make
+       syn-<unit>`` only (README) and the ap build has none apart from
+       ``dk_ckpt``.
    * - Timing not measured
      - Placement, routing, the fast corner and hold have not been run. The
        synthesis figures of the README are taken before placement with ideal
        clocks and 500 ps port budgets.
    * - Area
-     - The full build is estimated at about two million cells, one pair's
-       precoder alone is 219,333 cells (README), far beyond what the stock
-       flow routes on these machines, so layout can only be done unit by unit
-       at reduced tap counts.
+     - The units of the full build add up to about 8.0 million cells before
+       placement (README), seven tenths of it in the echo and NEXT
+       cancellers, against the plan's estimate of about two million. The
+       stock flow routes about 30,000 cells an hour and 60,000 cells take
+       18 GB, so layout can only be done unit by unit, one pair each, with
+       the cancellers at reduced tap counts, and the whole block does not fit
+       these machines.
    * - Second port model of the precoder unit
      - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
        cycle model of the unit's ports (shadow set, load stream, events), which

@@ -68,9 +68,12 @@ Built in this release:
   words and timing-loss detection.
 - APB4 registers with shadowed step sizes, an indirect coefficient window,
   statistics counters and interrupts. The C header is `include/dk_regs.h`.
+- Checkpoint store `dk_ckpt` as a unit: two banks of 2048 x 39 bits with a
+  (39,32) SECDED code, bus arbitration (APB, rollback, snapshot), snapshot and
+  rollback engines and error injection, tested by its own unit testbench.
 
-Not built yet: the checkpoint store and the recovery part of the supervisor
-(see `doc/known_issues.rst`).
+Not built yet: `dk_ckpt` in the top level and the recovery part of the
+supervisor (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -83,16 +86,18 @@ Not built yet: the checkpoint store and the recovery part of the supervisor
 
 ## Running
 
-The test command is `make lint elab mutants test`, which `.ci/run` calls
-after installing what it needs.
+The test command is `make lint elab tb-build mutants test`, which `.ci/run`
+calls after installing what it needs. It runs lint and elaboration side by
+side, builds both top-level harnesses, then runs the mutants beside the test
+suite on half the cores each.
 
 | Target | Does |
 |--------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make test` | Model self-checks, the `dk_thp` unit cases and the top-level tests, every output compared with the bit-exact model |
+| `make test` | Model self-checks, the `dk_thp` and `dk_ckpt` unit cases, the `dk_ckpt` bench self-test and the top-level tests, every output compared with the bit-exact model |
 | `make test-long` | Longer runs of the same tests and the long adaptation runs |
-| `make mutants` | Runs the mutant table, each mutant on a copy of `rtl/` |
+| `make mutants` | Runs the mutant table (deliberate test bugs, 33 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
 
@@ -111,14 +116,18 @@ through the same schedule on the same channel.
 | Latency, ADC port to PCS port, 10G (`latency_10g`) | 20 clocks | at most 28 | `make test` |
 | Fixed coefficients: largest SNR gap to the reference, all 30 DATA tests | 0.21 dB below | at most 0.5 dB | `make test` |
 | Fixed coefficients: echo and NEXT residual below the echo, noise-free 100 m, all rates (`canc_rates`) | 61.7 to 65.3 dB | at least 45 dB | `make test` |
-| Adapted from zero, 30 m 10G, noise-free (`adapt_30m_10g`) | 43.45 to 44.40 dB, gap -0.36 to +0.12 dB | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 5G and 2.5G, 55 m 5G and 2.5G, full build, noise-free and AWGN | gap -0.44 dB or better, no symbol errors | within 0.5 dB | `make test` |
-| Adapted from zero, 55 m 10G | one pair 1.09 dB below (noise-free), 0.78 dB (AWGN) | within 0.5 dB | `make test` (known failure) |
+| Adapted from zero, 30 m 10G, noise-free and AWGN (`adapt_30m_10g`) | 42.81 to 44.48 dB, gap -0.43 to +0.27 dB | within 0.5 dB | `make test` |
+| Adapted from zero, 30 m 5G, 55 m 5G and 2.5G, 30 m 2.5G with AWGN, full build | gap -0.24 to +0.37 dB, no symbol errors | within 0.5 dB | `make test` |
+| Adapted from zero, 30 m 2.5G, noise-free | one pair 0.56 dB above the reference | within 0.5 dB | `make test` (known failure) |
+| Adapted from zero, 55 m 10G | one pair 0.79 dB below (noise-free), 0.62 dB (AWGN) | within 0.5 dB | `make test` (known failure) |
 | Adapted from zero, 100 m 10G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 5G, noise-free | 29.07 to 34.07 dB, gap -0.13 dB, 6 symbol errors | within 0.5 dB, no errors | `make test` (known failure) |
-| Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.56 to 43.77 dB, gap -0.28 dB or better | within 0.5 dB | `make test` |
+| Adapted from zero, 100 m 5G, noise-free | 29.03 to 34.13 dB, gap -0.05 to +0.51 dB, symbol errors on two pairs | within 0.5 dB, no errors | `make test` (known failure) |
+| Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.56 to 43.77 dB, gap -0.32 dB or better | within 0.5 dB | `make test` |
+| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | settled within 1 code of the trained phase, gap -0.53 to 0.00 dB | within 0.5 dB | `make test` (known failure) |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G (`adapt_100m_2g5`) | 51.3 dB | at least 45 dB | `make test` |
 | Same, with impulse bursts during adaptation (`adapt_impulse`) | 50.8 dB | at least 45 dB | `make test` |
+| Canceller drift on a channel whose FFE response is negative relative to its cursor, one million DATA vectors (`adapt_drift`) | residual rose from 49.1 to 51.5 dB to 53.3 to 57.5 dB, SNR held | residual not 1 dB lower, SNR not 0.5 dB lower | `make test-long` |
+| Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms, FFE centroid unmoved | at most 25 % of the wander | `make test-long` |
 | Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.104 dB full, 0.101 dB ap (was 0.4 to 0.5 dB) | test limit 0.1 dB | `make test-thp` (known failure) |
 | Timing loop end offset from the channel's sampling phase (`tim_converge`, `tim_converge_slave`) | at most 0.13 codes | at most 2 codes | `make test` |
 | Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % | `make test` |
@@ -127,31 +136,40 @@ The table below gives the same adaptive measurements in the ap build.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
-| Adapted from zero, 30 m and 55 m 2.5G, 30 m 5G with AWGN | gap -0.44 dB or better, no symbol errors | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 5G noise-free, 55 m 5G | one pair 0.51 to 0.61 dB below | within 0.5 dB | `make test` (known failure) |
+| Adapted from zero, 30 m 5G and 2.5G, 55 m 2.5G, 55 m 5G with AWGN | gap -0.46 to +0.22 dB, no symbol errors | within 0.5 dB | `make test` |
+| Adapted from zero, 55 m 5G, noise-free | one pair 0.60 dB below | within 0.5 dB | `make test` (known failure) |
 | Adapted from zero, 100 m 5G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.21 to 43.91 dB, gap -0.25 dB or better | within 0.5 dB | `make test` |
-| Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G | 50.7 dB | at least 45 dB | `make test` |
+| Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.26 to 43.88 dB, gap -0.20 dB or better | within 0.5 dB | `make test` |
+| Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G | 50.9 dB | at least 45 dB | `make test` |
 
 
 The table below lists synthesis and slow-corner timing at 2.5 ns, full
-build, from `make syn-<unit>` (synthesis and static timing with ideal clocks
-and 500 ps port budgets, before placement). Per-pair units are one pair.
+build (synthesis and static timing with ideal clocks and 500 ps port budgets,
+before placement). Per-pair units are one pair, and the make target that
+measured each figure is given.
 
 | Unit | Cells | Worst setup slack | Worst path | Make target |
 |------|-------|-------------------|------------|-------------|
+| `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
+| `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
+| `dk_ffe` (one pair, with its update logic) | 290,221 | +383 ps | product register to group sum | `make syn-ffe` |
 | `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
-| `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
-| `dk_super` | 7,532 | +1,149 ps | `cfg_i` to the canceller step output | `make syn-super` |
 | `dk_regs` | 8,050 | +1,285 ps | strobe input to the coefficient bus request | `make syn-regs` |
-| `dk_ffe` (with its update logic) | about 289,000 | -107 to -111 ps (miss) | step shift input to a tap register | `make syn-ffe` |
+| `dk_super` | 7,532 | +1,149 ps | `cfg_i` to the canceller step output | `make syn-super` |
+| `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
+| `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,589 | +1,088 ps | `ctrl_i` (mode change) to the bus request output | `make syn-ckpt` |
 
-`make synth` runs every unit at full size in both builds from the same config
-and SDC. Its first run did not finish in this release: the 256-tap adaptive
-`dk_echo`, `dk_next` with its three 64-tap cancellers and the whole `dk_thp`
-were still in technology mapping after about 40 minutes on a shared machine,
-so no full-size figures are given for them or for the ap build (see `doc/known_issues.rst`). The replica trees
-alone were run at 16 and 64 taps earlier (`dk_canc_fir`: 45,665 cells at
-+551 ps and 176,470 cells at +407 ps).
+Counting the per-pair units four times, the units above add up to about 8.0
+million cells (the full build without `dk_slicer`), with `dk_echo` and
+`dk_next` making up seven tenths, far beyond
+what the stock flow places and routes on these machines (see
+`doc/known_issues.rst`). `make synth` runs every unit at full size in both
+builds from the same config and SDC. In this release its full-build runs of
+`dk_echo` and `dk_next` finished (about 2.5 hours each in technology mapping
+on a shared machine, figures above), while the whole `dk_thp`, the ap build
+of every unit and the remaining full-build runs had not finished, so they
+have no `make synth` figures. The earlier `dk_slicer` run gave +303 ps, the
+replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
+and 176,470 cells at +407 ps, and `dk_ckpt` in the ap build +1,125 ps.
