@@ -147,12 +147,18 @@ weaknesses found by probes and by reasoning.
        comparison with the model, not through its own figure.
    * - Full-size synthesis
      - ``make synth`` finished its full-build runs of ``dk_echo`` (807,557
-       cells, +290 ps) and ``dk_next`` (606,981 cells, +271 ps) after about
-       2.5 hours each in technology mapping. The whole ``dk_thp``, the ap
-       build of every unit and the remaining full-build runs did not finish
-       within the release, so those units have figures from ``make
-       syn-<unit>`` only (README) and the ap build has none apart from
-       ``dk_ckpt``.
+       cells, +290 ps), ``dk_next`` (606,981 cells, +271 ps) and the whole
+       ``dk_thp`` (917,856 cells, +34 ps) after 2.5 to 3.5 hours each in
+       technology mapping. The ap build of every unit and the remaining
+       full-build runs were stopped unfinished, so those units have figures
+       from ``make syn-<unit>`` only (README) and the ap build has none apart
+       from ``dk_ckpt``.
+   * - CI time
+     - ``.ci/run`` took 37 minutes on a clean clone on an 8-core machine
+       while one synthesis run shared it, against about ten minutes asked.
+       The top-level harness builds (about 12 minutes), the adaptive tests
+       (up to 3.5 minutes each) and the 33 mutant rows beside the suite take
+       most of it.
    * - Timing not measured
      - Placement, routing, the fast corner and hold have not been run. The
        synthesis figures of the README are taken before placement with ideal

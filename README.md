@@ -153,6 +153,7 @@ measured each figure is given.
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
 | `dk_ffe` (one pair, with its update logic) | 290,221 | +383 ps | product register to group sum | `make syn-ffe` |
+| `dk_thp` (whole, four pairs) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
 | `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
@@ -161,15 +162,18 @@ measured each figure is given.
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
 | `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,589 | +1,088 ps | `ctrl_i` (mode change) to the bus request output | `make syn-ckpt` |
 
-Counting the per-pair units four times, the units above add up to about 8.0
-million cells (the full build without `dk_slicer`), with `dk_echo` and
+Counting the per-pair units four times and `dk_thp` whole, the units above
+add up to about 8.0 million cells (the full build without `dk_slicer`), with `dk_echo` and
 `dk_next` making up seven tenths, far beyond
 what the stock flow places and routes on these machines (see
 `doc/known_issues.rst`). `make synth` runs every unit at full size in both
 builds from the same config and SDC. In this release its full-build runs of
-`dk_echo` and `dk_next` finished (about 2.5 hours each in technology mapping
-on a shared machine, figures above), while the whole `dk_thp`, the ap build
-of every unit and the remaining full-build runs had not finished, so they
-have no `make synth` figures. The earlier `dk_slicer` run gave +303 ps, the
+`dk_echo`, `dk_next` and the whole `dk_thp` finished (2.5 to 3.5 hours each
+in technology mapping on a shared machine, figures above). The ap build of
+every unit and the remaining full-build runs were stopped unfinished, so
+they have no `make synth` figures. The `dk_echo` and `dk_next` runs were
+made before their carry-save reducer and round-robin checker became shared
+modules. The reducer was proven equal to the old trees by induction, and the
+checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, and `dk_ckpt` in the ap build +1,125 ps.
