@@ -5,83 +5,12 @@
 
 import argparse
 import os
-import re
-import subprocess
 import sys
 
-PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+7"]
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from unit_runner import known_failures, run_build, run_tests  # noqa: E402
+
 TIMEOUT = 1800
-
-
-def known_failures(path):
-    names = set()
-    try:
-        with open(path) as handle:
-            for line in handle:
-                name = line.split("#", 1)[0].strip()
-                if name:
-                    names.add(name)
-    except FileNotFoundError:
-        pass
-    return names
-
-
-def run_build(binary, env=None, plusargs=True):
-    """Yield (name, ok, line) per case result and (None, None, line) for notes."""
-    build = os.path.basename(os.path.dirname(os.path.abspath(binary)))
-    try:
-        listing = subprocess.run([binary, "--list"], capture_output=True, text=True, timeout=60, env=env)
-        expected = [line.strip() for line in listing.stdout.splitlines() if line.strip()]
-    except (OSError, subprocess.SubprocessError) as error:
-        yield f"{build}.startup", False, f"FAIL {build}.startup (cannot start: {error})"
-        return
-    if not expected:
-        yield f"{build}.startup", False, f"FAIL {build}.startup (no cases listed)"
-        return
-
-    command = [binary] + (PLUSARGS if plusargs else [])
-    try:
-        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=TIMEOUT, env=env)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as error:
-        output = error.stdout.decode() if isinstance(error.stdout, bytes) else (error.stdout or "")
-        code = "timeout"
-
-    seen = set()
-    for line in output.splitlines():
-        match = re.match(r"^(PASS|FAIL) (\S+)", line)
-        if match:
-            seen.add(match.group(2))
-            yield match.group(2), match.group(1) == "PASS", line
-        elif line.strip():
-            yield None, None, line
-    for name in expected:
-        if name not in seen:
-            yield name, False, f"FAIL {name} (not completed, exit {code})"
-    if code not in (0, 1):
-        yield f"{build}.exit", False, f"FAIL {build}.exit (exit {code})"
-
-
-def run_tests(binaries, known):
-    passed = failed = unexpected = 0
-    for binary in binaries:
-        for name, ok, line in run_build(binary):
-            if name is None:
-                print(line)
-            elif ok:
-                passed += 1
-                print(line)
-            else:
-                failed += 1
-                if name in known:
-                    print(line + " [known]")
-                else:
-                    unexpected += 1
-                    print(line)
-            sys.stdout.flush()
-    print(f"{passed} passed, {failed} failed")
-    return 1 if unexpected else 0
 
 
 # Self-test: fault 0 must pass every case, every planted fault must fail one
@@ -90,7 +19,7 @@ def run_faults(binaries, faults):
     for binary in binaries:
         for fault in range(faults + 1):
             env = dict(os.environ, CKPT_FAULT=str(fault))
-            results = [(name, ok) for name, ok, _ in run_build(binary, env, plusargs=False) if name]
+            results = [(name, ok) for name, ok, _ in run_build(binary, TIMEOUT, env=env, plusargs=False) if name]
             failing = [name for name, ok in results if not ok]
             if fault == 0:
                 status = "PASS" if results and not failing else "FAIL"
@@ -112,7 +41,7 @@ def main():
     args = parser.parse_args()
     if args.faults:
         return run_faults(args.binaries, args.faults)
-    return run_tests(args.binaries, known_failures(args.known) if args.known else set())
+    return run_tests(args.binaries, known_failures(args.known) if args.known else set(), TIMEOUT)
 
 
 if __name__ == "__main__":
