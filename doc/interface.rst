@@ -646,8 +646,9 @@ of symbol ``n + 6`` when receive symbol ``n`` reaches the subtraction.
 ------------
 
 The coefficient bus is internal. It carries one request per clock (valid,
-write, 13-bit word address, 32-bit data) from ``dk_regs`` to every coefficient
-holder. Each holder decodes its own range. A write is applied at the end of
+write, 13-bit word address, 32-bit data) from ``dk_ckpt`` to every coefficient
+holder, granted to the APB window of ``dk_regs``, the rollback or the
+snapshot (section 14.1). Each holder decodes its own range. A write is applied at the end of
 the cycle after the request. A read samples the word in the cycle after the
 request and returns it two cycles after the request, in order. Values are
 sign-extended to 32 bits on reads (zero-extended for ``GA``), and the low
@@ -761,7 +762,7 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x028   IMP_CFG            RW      0x00400000   [9:0] IMP_THRESH, [31:16] IMP_HOLD
    0x02C   TIM_LIMIT          RW      0x00000002   [2:0] timing-loss limit in symbols (max 4)
    0x030   MSE_TARGET         RW      0x00000D9A   [23:0] MSE target, units 2^-14
-   0x034   ADAPT_CTRL         RW      0x00000000   [0] ECHO_EN, [1] NEXT_EN, [2] FFE_EN, [3] DFE_EN, [8] SCHED_EN
+   0x034   ADAPT_CTRL         RW      0x00000000   [0] ECHO_EN, [1] NEXT_EN, [2] FFE_EN, [3] DFE_EN, [8] SCHED_EN, [9] REC_EN
    0x038   CANC_STEP          RW SH   0x000A0A07   [4:0] CANC_Q, [12:8] CANC_T, [20:16] CANC_D
    0x03C   FFE_STEP           RW SH   0x00060B08   [4:0] FFE_START, [12:8] FFE_FLOOR, [20:16] DFE_SHIFT
    0x040   COEF_ADDR          RW SH   0x00000000   [12:0] word address, [31] auto-increment
@@ -782,6 +783,25 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x080   EXPORT_DWELL       RW      0x00000100   [15:0] export dwell in strobes
    0x084   SUPER_STATUS       RO      0x00000000   [2:0] phase, [12:8] FFE shift A, [16] ACTIVE, [17] DONE, [18] ABORTED, [19] LIMITED
    0x088   EXPORT_LIMIT_CNT   RW0     0x00000000   [15:0] limited export taps
+   0x08C   CKPT_STATUS        RO      0x00000000   [1:0] bank 0, [3:2] bank 1, [4] snapshot running, [5] rollback running
+   0x090   CKPT_INJECT        RW      0x00000000   Error injection, fields of section 14.8
+   0x094   REC_STATUS         RO      0x00000000   [2:0] recovery state, [3] episode flag X, [4] REF_VALID
+   0x098   REC_CEIL           RW      0x000011EC   [12:0] MSE_CEIL (limited to 4588), [18:16] DIV_SHIFT
+   0x09C   REC_DIV            RW      0x20000100   [15:0] DIV_COUNT, [31:16] REF_SETTLE
+   0x0A0   REC_SAT            RW      0x00400400   [15:0] SAT_WINDOW, [31:16] SAT_LIMIT
+   0x0A4   REC_SNAP           RW      0x10000400   [15:0] SNAP_INTERVAL, [31:16] PROBATION
+   0x0A8   REC_VERIFY         RW      0x02000800   [15:0] VERIFY, [31:16] VERIFY_SETTLE
+   0x0AC   REC_RETRAIN        RW      0x40001000   [15:0] ACK_TIMEOUT, [31:16] READAPT
+   0x0B0   REC_LIMIT          RW      0x00402000   [15:0] FLAG_LIMIT, [23:16] EPISODE_LIMIT
+   0x0B4   ECC_CORR_CNT       RW0     0x00000000   [15:0] corrected snapshot words
+   0x0B8   ECC_UNCORR_CNT     RW0     0x00000000   [15:0] uncorrectable snapshot words
+   0x0BC   SNAP_DONE_CNT      RW0     0x00000000   [15:0] snapshots written
+   0x0C0   SNAP_ABANDON_CNT   RW0     0x00000000   [15:0] snapshots abandoned
+   0x0C4   SNAP_PROMOTE_CNT   RW0     0x00000000   [15:0] snapshots promoted
+   0x0C8   ROLLBACK_CNT       RW0     0x00000000   [15:0] rollbacks
+   0x0CC   FAST_RETRAIN_CNT   RW0     0x00000000   [15:0] fast-retrain requests
+   0x0D0   FULL_RETRAIN_CNT   RW0     0x00000000   [15:0] full-retrain requests of section 15.5
+   0x0D4   ACK_IGNORED_CNT    RW0     0x00000000   [15:0] ignored acknowledges
    0x100   pair registers     -       -            Pair p at 0x100 + 0x40 * p, below
    ======  =================  ======  ===========  ================================================
 
@@ -805,6 +825,7 @@ The table below lists the registers of pair ``p`` at offset ``0x100 + 0x40*p``.
    0x28    SNR_MARGIN      RO      0x0D9A   [23:0] MSE_TARGET - MSE, saturated, signed
    0x2C    PHASE           RO      0        [9:0] phase word of the pair
    0x30    SAT_DFE         RW0     0        [15:0] DFE saturations
+   0x34    MSE_REF         RO      0        [23:0] reference MSE ``R[p]``, 0 while invalid
    ======  ==============  ======  =======  ==========================================
 
 RW0 counters count events, saturate at 0xFFFF, and clear on any write with
@@ -833,9 +854,9 @@ after the command's first access cycle.
 ------------------
 
 ``CTRL``, ``AGC_TARGET``, ``IMP_CFG``, ``TIM_LIMIT``, ``MSE_TARGET``,
-``ADAPT_CTRL``, ``SCHED_HOLD``, ``SCHED_SETTLE``, ``FFE_INIT``, ``EXPORT_MSE``
-and ``EXPORT_DWELL`` are live:
-a write in cycle ``t`` applies from cycle ``t + 1``.
+``ADAPT_CTRL``, ``SCHED_HOLD``, ``SCHED_SETTLE``, ``FFE_INIT``, ``EXPORT_MSE``,
+``EXPORT_DWELL``, ``CKPT_INJECT`` and the ``REC_*`` configuration registers
+are live: a write in cycle ``t`` applies from cycle ``t + 1``.
 
 9.5 Statistics timing
 ---------------------
@@ -855,9 +876,13 @@ of it, so a read in a later cycle includes it:
   a limited export tap presented first in cycle ``c``: cycle ``c + 1``,
 * ``underrun`` in strobe cycle ``c``, ``load_error`` of a word accepted in cycle
   ``c``, ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
-  ``c + 1``.
+  ``c + 1``,
+* ``snap_done``, ``snap_abandon``, ``rb_corrected`` and ``rb_uncorrectable``
+  reported to the supervisor in cycle ``c``: cycle ``c + 1`` (section 14.8),
+* the recovery events of section 15.5: the cycle after their cause.
 
-``MSE``, ``SNR_MARGIN`` and ``PHASE`` read the live values.
+``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``CKPT_STATUS`` and
+``REC_STATUS`` read the live values.
 
 9.6 Interrupts
 --------------
@@ -883,6 +908,14 @@ cycle. The table below lists the bits.
    7    SATURATION        any sat_* event on any pair, or tim_sat
    8    EXPORT_DONE       export_done
    9    EXPORT_ABORT      export_abort
+   10   ECC_CORRECTED     rb_corrected
+   11   ECC_UNCORRECTED   rb_uncorrectable
+   12   SNAP_PROMOTED     promoted
+   13   SNAP_ABANDONED    snap_abandon
+   14   ROLLBACK          rollback
+   15   FAST_RETRAIN      fast_retrain
+   16   FULL_RETRAIN      full_retrain
+   17   ACK_IGNORED       ack_ignored
    ===  ================  ==============================================
 
 10 Errors
@@ -904,6 +937,13 @@ The table below lists every error case and its outcome.
    Load word offered in DATA or in reset               Not accepted (``ld_ready_o`` low)
    Unsupported rate                                    Refused, current rate kept, ``rate_refused``
    Rate change                                         Flush (section 2.2), schedule back to HOLD
+   Rate change outside OFF                             Snapshots invalidated, ``full_retrain_o`` (section 15.4)
+   Divergence in WATCH                                 Rollback, or ``fr_req_o`` with ``X`` set or no valid bank
+   Divergence in the verify window, or a failure       ``fr_req_o`` without rollback
+   Uncorrectable snapshot word or no valid bank        Rollback ends, ``fr_req_o``
+   Corrected snapshot word                             Written corrected, counted
+   ``fr_ack_i`` without a request, or a second one     Ignored, counted, ``ACK_IGNORED``
+   No acknowledge in time, or no recovery              ``full_retrain_o`` until OFF or QUIET
    Mode change during an export                        Export aborted, ``export_abort`` (section 12.6)
    Export tap 1 outside ``[-16383, 16383]``            Limited, counted, ``SUPER_STATUS.LIMITED``
    Unwrapped phase beyond the limit                    ``timing_loss``
@@ -941,8 +981,13 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
 * ``dk_ffe`` delivers the adjoint error vector of section 12.3 with its valid
   bit and flag to the pair's ``dk_echo`` and ``dk_next`` in its arrival cycle.
 * Every coefficient holder takes ``cbus_req_t`` and answers with ``cbus_rsp_t``
-  registered two cycles after the request. ``dk_regs`` selects the answer of
-  the holder that hit.
+  registered two cycles after the request. ``dk_ckpt`` arbitrates the bus
+  between the APB window of ``dk_regs``, the rollback and the snapshot, and
+  selects the answer of the holder that hit (section 14.1).
+* ``dk_super`` sends ``ckpt_cmd_t`` to ``dk_ckpt`` and receives its
+  ``ckpt_evt_t`` events and ``ckpt_status_t``. It reports ``rec_evt_t`` and
+  ``rec_status_t`` to ``dk_regs``, and takes the ``rec_cfg_t`` fields of the
+  recovery registers.
 
 12 Adaptation
 =============
@@ -1230,7 +1275,7 @@ initialization pulses use ``SCHED_EN``, ``FFE_EN`` and ``DFE_EN`` as they stand
 in the strobe cycle that enters TSET.
 
 14 Checkpoint store
-==================
+===================
 
 ``dk_ckpt`` keeps copies of the adaptive state in two banks and writes a copy
 back over the coefficient bus on request. It also arbitrates the coefficient
@@ -1426,93 +1471,192 @@ and 5 are set from ``t + 1`` through the last cycle of the run.
 ======================
 
 The recovery part of ``dk_super`` watches the link in DATA, takes snapshots
-while it is healthy, and restores one when it diverges. It is not built yet.
-``dk_ckpt`` is built and tested as a unit but not yet placed in the top level,
-so ``dk_regs`` drives the coefficient bus alone and ``CKPT_INJECT``,
-``CKPT_STATUS``, the checkpoint statistics and the recovery registers below
-are not in the register map. ``fr_req_o`` is held at 0 and ``fr_ack_i`` is not
-used. The rules below are fixed so that the models and the design follow
-them. Every count is in strobes and every rule is judged at the end of strobe
-cycles.
+while it is healthy, and restores one when it diverges. It runs while
+``ADAPT_CTRL.REC_EN`` is set. Its configuration registers are listed in the
+table below. They are live (section 9.4), and every count is in strobes.
 
-15.1 Health
+.. table:: Recovery configuration
+
+   =================  ===========  =====  ==============================================
+   Field              Register     Reset  Meaning
+   =================  ===========  =====  ==============================================
+   ``MSE_CEIL``       REC_CEIL     4588   Absolute MSE ceiling, units ``2^-14``
+   ``DIV_SHIFT``      REC_CEIL     0      Margin ``R >> DIV_SHIFT`` above the reference
+   ``DIV_COUNT``      REC_DIV      256    Strobes out of margin before divergence
+   ``REF_SETTLE``     REC_DIV      8192   Strobes from WATCH entry to the reference     
+   ``SAT_WINDOW``     REC_SAT      1024   Saturation window length
+   ``SAT_LIMIT``      REC_SAT      64     Saturation cycles allowed per window
+   ``SNAP_INTERVAL``  REC_SNAP     1024   Strobes between snapshots
+   ``PROBATION``      REC_SNAP     4096   Minimum probation of a snapshot
+   ``VERIFY``         REC_VERIFY   2048   Minimum verify window
+   ``VERIFY_SETTLE``  REC_VERIFY   512    Verify strobes before divergence is judged
+   ``ACK_TIMEOUT``    REC_RETRAIN  4096   Strobes in FR_REQ without acknowledge
+   ``READAPT``        REC_RETRAIN  16384  Re-adaptation window
+   ``FLAG_LIMIT``     REC_LIMIT    8192   Consecutive flagged strobes before failure
+   ``EPISODE_LIMIT``  REC_LIMIT    64     Episode length, units of 256 strobes
+   =================  ===========  =====  ==============================================
+
+Every field is 16 bits wide except ``MSE_CEIL`` (13), ``DIV_SHIFT`` (3) and
+``EPISODE_LIMIT`` (8). A write of ``MSE_CEIL`` above 4588 (0.28 level
+squared) stores 4588, which keeps the ceiling below the 1/3 level squared that
+the modulo slicer reports for random input. A count of 0 acts as 1.
+
+15.1 Judgement at strobes
+-------------------------
+
+The state, its timers and every rule below change and are judged only at the
+end of strobe cycles and of flush cycles. Inputs that arrive in other cycles
+are collected and judged at the end of the first strobe cycle at or after
+their cycle:
+
+* the ``MSE`` register of every pair (section 5.7) as it stands in the strobe
+  cycle,
+* the receive flag of pair ``p`` in a strobe cycle, which is set when the
+  slicer output of that cycle (``c_adc + 20``) holds a valid vector of pair
+  ``p`` with a clip or impulse flag,
+* ``timing_loss`` events of any pair,
+* saturation cycles: a cycle counts once when it reports a ``sat_cond``,
+  ``sat_echo``, ``sat_next``, ``sat_ffe`` or ``sat_dfe`` event of a pair whose
+  slicer output in that cycle is not a flagged vector, or a ``tim_sat`` event,
+* the events of ``dk_ckpt`` (section 14.8) and ``fr_ack_i``.
+
+The commands to ``dk_ckpt`` come from a register. A decision at the end of
+cycle ``s`` issues its commands in cycle ``s + 1``, and several commands of
+one decision go out in the same cycle. The adaptation controls follow the
+registered state, so a state takes effect in the cycle after the strobe that
+enters it, as the phases of section 13 do.
+
+15.2 Health
 -----------
 
-The supervisor judges the ``MSE`` register of every pair (section 5.7). The
-reference ``R[p]`` is set to ``MSE[p]`` at the strobe that ends
-``REF_SETTLE`` strobes of DTRK, and from then on becomes ``MSE[p]`` at every
-strobe at which ``MSE[p]`` is lower, so it can only fall. It is invalid before
-that and after the mode leaves DATA.
+The reference ``R[p]`` of pair ``p`` becomes ``MSE[p]`` at the strobe that
+ends ``REF_SETTLE`` strobes counted from the entry into WATCH from IDLE, in
+whatever state, and from
+then on becomes ``MSE[p]`` at every strobe at which ``MSE[p]`` is lower, so it
+can only fall. It is invalid before that and in IDLE. ``REC_STATUS.REF_VALID``
+and the ``MSE_REF`` pair registers show it.
 
-* The ceiling ``C`` is ``MSE_CEIL``, limited to 4588 (0.28 level squared),
-  below the 1/3 level squared that the modulo slicer reports for random
-  input. It applies at all times in DTRK, to divergence and to promotion.
-* A pair is out of margin when ``MSE[p] > C``, or when ``R[p]`` is valid and
-  ``MSE[p] > R[p] + (R[p] >> K)`` with ``K = DIV_SHIFT`` (0 to 7).
-* Divergence is declared when some pair has been out of margin for
-  ``DIV_COUNT`` consecutive strobes, or when more than ``SAT_LIMIT``
-  saturation events on unflagged vectors (section 9.5, every ``sat_*`` event
-  whose vector carries no flag, and every update saturation) fall in one
-  window of ``SAT_WINDOW`` strobes. Windows are consecutive and start at DTRK
-  entry. Events of flagged vectors are counted in the statistics only.
-* A failure is a ``timing_loss`` event, or a pair whose vectors have been
-  flagged for more than ``FLAG_LIMIT`` consecutive strobes. A failure skips
-  the rollback.
+Pair ``p`` is out of margin at a strobe when ``MSE[p] > MSE_CEIL``, or when
+``R[p]`` is valid and ``MSE[p] > R[p] + (R[p] >> DIV_SHIFT)``. The ceiling
+applies before the reference exists and to promotion.
 
-15.2 Snapshots
+Each pair has an out-of-margin count that increments at every strobe at which
+the pair is out of margin and clears at every other strobe. A divergence is
+declared at a strobe at which some count reaches ``DIV_COUNT``, or at which
+the saturation cycles collected in the current saturation window exceed
+``SAT_LIMIT``. Saturation windows are consecutive runs of ``SAT_WINDOW``
+strobes. Collection starts in the cycle after the strobe that enters WATCH
+from IDLE, the cycles of a window include those of its last strobe cycle,
+and the next window starts from zero.
+
+A failure is declared at a strobe at which a ``timing_loss`` event has been
+collected, or at which the flagged count of some pair exceeds ``FLAG_LIMIT``.
+The flagged count of a pair increments at every strobe with its receive flag
+set and clears at every other strobe. A failure skips the rollback.
+
+The counts run in every state but IDLE and clear in IDLE. Divergence and
+failure are acted on in WATCH and VERIFY only (section 15.4). The first
+divergence of an episode is one acted on in WATCH with ``X`` clear.
+
+15.3 Snapshots
 --------------
 
-In the WATCH state (below) a snapshot starts ``SNAP_INTERVAL`` strobes after
-the last snapshot ended, was abandoned or was promoted, or after WATCH was
-entered, when no bank is PENDING and every pair is within margin. The
-supervisor abandons it at a flagged vector on any pair and at a pair out of
-margin. A completed snapshot is on probation for ``P`` strobes, with ``P`` the
-larger of ``PROBATION`` and ``DIV_COUNT + 4096``. A pair out of margin or a
-flagged vector during probation discards it, and a divergence discards it
-before the rollback. At the end of probation it is promoted. No snapshot runs
-outside WATCH.
+In WATCH a snapshot is started (``snap_start``) at a strobe at which all of
+the following hold: the reference is valid, no snapshot runs, no bank is
+PENDING, every pair is within margin and no receive flag is set, and at
+least ``SNAP_INTERVAL`` strobes have passed since the entry into WATCH or
+since the strobe that collected the last ``snap_done`` or ``snap_abandon`` or
+issued the last ``promote`` or ``discard``.
 
-15.3 Recovery states
+While a snapshot runs, a strobe in WATCH with a receive flag set or a pair out
+of margin issues ``abandon``. A ``snap_done`` starts the probation of the
+PENDING bank at the strobe that collects it. The probation lasts ``P``
+strobes, ``P`` being the larger of ``PROBATION`` and ``DIV_COUNT + 4096``. A
+strobe of the probation with a receive flag set or a pair out of margin issues
+``discard``. The strobe that ends ``P`` strobes of probation without either
+issues ``promote``, and the episode flag ``X`` clears.
+
+Leaving WATCH for any other state abandons a running snapshot and discards a
+PENDING bank. No snapshot runs outside WATCH.
+
+15.4 Recovery states
 --------------------
 
-The table below gives the recovery states. A strobe that samples a mode other
-than DATA returns the state to IDLE from any state, stops a running rollback
-(``rb_stop``), abandons a running snapshot, invalidates both banks, and drops
-``fr_req_o``. The episode flag ``X`` is set by a rollback and cleared by a
-promotion or IDLE.
+The table below gives the recovery states, their adaptation and their exits.
+``REC_STATUS`` shows the state code.
 
 .. table:: Recovery states
 
-   ========  =====================================  ==============================================================
-   State     Adaptation                             Left
-   ========  =====================================  ==============================================================
-   IDLE      schedule (section 13)                  DTRK entered: WATCH
-   WATCH     DTRK outputs                           Divergence: ROLLBACK, or FR_REQ when ``X`` is set or no bank
-                                                    is VALID; failure: FR_REQ
-   ROLLBACK  every loop and update held             ``rb_done``: VERIFY; ``rb_uncorrectable`` or ``rb_empty``:
-                                                    FR_REQ
-   VERIFY    DTRK outputs                           After ``VERIFY`` strobes: WATCH; divergence or failure: FR_REQ
-   FR_REQ    DTRK outputs, ``fr_req_o`` high        First ``fr_ack_i``: READAPT; ``ACK_TIMEOUT`` strobes: FULL
-   READAPT   TADP outputs at ``FFE_START``          After ``READAPT`` strobes: WATCH when every pair is within
-                                                    margin, FULL otherwise
-   FULL      DTRK outputs, ``full_retrain_o`` high  A strobe that samples OFF or QUIET
-   ========  =====================================  ==============================================================
+   ====  ========  ===================================  ======================================================================================
+   Code  State     Adaptation                           Left
+   ====  ========  ===================================  ======================================================================================
+   0     IDLE      schedule (section 13)                A strobe in DTRK with ``REC_EN`` set: WATCH
+   1     WATCH     schedule                             Divergence: ROLLBACK, or FR_REQ when ``X`` is set or no bank is VALID. Failure: FR_REQ
+   2     ROLLBACK  every loop held, every update off    ``rb_done``: VERIFY. ``rb_uncorrectable`` or ``rb_empty``: FR_REQ
+   3     VERIFY    schedule                             End of the window: WATCH. Divergence or failure: FR_REQ
+   4     FR_REQ    schedule, ``fr_req_o`` high          Acknowledge: READAPT. ``ACK_TIMEOUT`` strobes: FULL
+   5     READAPT   schedule, ``FFE_START``, ``CANC_T``  After ``READAPT`` strobes: WATCH when every pair is within margin, FULL otherwise
+   6     FULL      schedule, ``full_retrain_o`` high    Mode other than DATA (below)
+   ====  ========  ===================================  ======================================================================================
 
-In VERIFY the out-of-margin counts restart at entry and divergence is judged
-only after ``VERIFY_SETTLE`` strobes, so the MSE estimate can fall after the
-restore. ``fr_ack_i`` counts only in a cycle in which ``fr_req_o`` is high.
-The first such acknowledge drops the request at the end of its cycle, and
-every other acknowledge is ignored and counted. An episode in which ``X`` has
-stayed set for ``EPISODE_LIMIT * 256`` strobes enters FR_REQ.
+A strobe that samples a mode other than DATA, a flush, a strobe with
+``REC_EN`` clear, and a strobe in a schedule phase other than DTRK return the
+state to IDLE from any state. The exit issues ``rb_stop``, ``abandon`` and
+``invalidate``, drops ``fr_req_o``, clears ``X`` and invalidates the
+reference.
 
-15.4 Rate change and bound
---------------------------
+The entry into ROLLBACK issues ``rb_start`` (with ``discard`` when a bank is
+PENDING) and sets ``X``. Every loop of section 13.2 is held and every
+adaptive update is off from the next cycle until the state is left. VERIFY is
+entered at the strobe that collects ``rb_done`` and lasts the larger of
+``VERIFY`` and ``VERIFY_SETTLE + DIV_COUNT`` strobes. The out-of-margin counts
+restart at its entry, and divergence is judged only after ``VERIFY_SETTLE``
+strobes of it, so the MSE estimate can fall after the restore. A failure ends
+the window at once. In READAPT the FFE step is ``FFE_START`` and the canceller
+step ``CANC_T`` (plus ``log2 S``), and the other controls are those of DTRK.
 
-A rate change outside OFF flushes (section 2.2), rescales the step sizes,
-invalidates both banks and raises ``full_retrain_o`` until a strobe samples
-OFF or QUIET. Every count register is 16 bits. From the first divergence of
-an episode, the block is within ``B`` clocks in WATCH with ``X`` clear, has
-raised ``fr_req_o`` or ``full_retrain_o``, or has left DATA, with
-``B = 4 * (EPISODE_LIMIT * 256 + 1) + 2 * W + 8`` in the full build (``S = 4``
-at 2.5G, ``W`` of section 14.2). A concurrent assertion checks the bound in
-simulation.
+``fr_req_o`` rises at the end of the strobe that enters FR_REQ and falls at the
+end of the first cycle in which ``fr_ack_i`` is high while ``fr_req_o`` is
+high. The strobe that collects that acknowledge enters READAPT. Every other
+cycle with ``fr_ack_i`` high is an ignored acknowledge, reported and counted.
+``ACK_TIMEOUT`` strobes of FR_REQ without an acknowledge enter FULL, and the
+request falls at the same time.
+
+``full_retrain_o`` rises at the end of the strobe that enters FULL, and at the
+end of the flush cycle of a rate change while the current mode is not OFF,
+whatever ``REC_EN`` is. It falls at the end of a strobe cycle that samples
+OFF or QUIET, as after an incomplete precoder set (section 4.4). A rate
+change thus flushes (section 2.2), takes the step sizes of the new rate
+(section 13.2), invalidates both banks through the exit to IDLE, and raises
+the full-retrain request.
+
+The episode flag ``X`` is set by the entry into ROLLBACK and cleared by a
+promotion and by IDLE, so a divergence after a fast retrain and before the
+next promotion raises ``fr_req_o`` again instead of restoring the older set.
+The episode timer is 0 when ``X`` is set and at the entry into FR_REQ, and
+increments at every strobe in WATCH, ROLLBACK or VERIFY with ``X`` set. The
+strobe at which it reaches ``EPISODE_LIMIT * 256`` enters FR_REQ, and a
+running rollback is stopped (``rb_stop``).
+
+At a strobe where several rules hold, the exit to IDLE comes first, then a
+failure, then the episode limit, then a divergence, then the snapshot rules.
+
+15.5 Events and bound
+---------------------
+
+The supervisor reports ``promoted`` (a ``promote`` issued), ``rollback`` (the
+entry into ROLLBACK), ``fast_retrain`` (the entry into FR_REQ),
+``full_retrain`` and ``ack_ignored`` in the cycle
+after their cause, and ``dk_regs`` counts them at its end. ``full_retrain``
+is reported for the entry into FULL and for the flush cycle of a rate change
+outside OFF, also while ``full_retrain_o`` is already high.
+
+From the strobe that declares the first divergence of an episode, the block
+is within ``B`` clocks in WATCH with ``X`` clear, or has raised ``fr_req_o`` or
+``full_retrain_o``, or has left DATA, with::
+
+   B = 4 * (EPISODE_LIMIT * 256 + 1) + 8
+
+Every episode reaches FR_REQ through the episode timer at the latest, and the
+strobe period is at most four clocks. A concurrent assertion in ``dk_super``
+checks the bound in simulation.

@@ -525,4 +525,57 @@ package dk_pkg;
     logic [CkptAddrWidth-1:0] index;
   } ckpt_inject_t;
 
+  // ==========================================================================
+  // Recovery supervisor
+  // ==========================================================================
+
+  localparam int unsigned MseCeilWidth = 13;
+  localparam int unsigned MseCeilMax   = 4588;  // 0.28 level squared
+
+  typedef enum logic [2:0] {
+    RecIdle     = 3'd0,
+    RecWatch    = 3'd1,
+    RecRollback = 3'd2,
+    RecVerify   = 3'd3,
+    RecFrReq    = 3'd4,
+    RecReadapt  = 3'd5,
+    RecFull     = 3'd6
+  } rec_state_e;
+
+  // live recovery configuration, every count in strobes
+  typedef struct packed {
+    logic                    rec_en;
+    logic [MseCeilWidth-1:0] mse_ceil;       // already limited to MseCeilMax
+    logic [2:0]              div_shift;
+    logic [15:0]             div_count;
+    logic [15:0]             ref_settle;
+    logic [15:0]             sat_window;
+    logic [15:0]             sat_limit;
+    logic [15:0]             snap_interval;
+    logic [15:0]             probation;
+    logic [15:0]             verify;
+    logic [15:0]             verify_settle;
+    logic [15:0]             ack_timeout;
+    logic [15:0]             readapt;
+    logic [15:0]             flag_limit;
+    logic [7:0]              episode_limit;  // units of 256 strobes
+  } rec_cfg_t;
+
+  // recovery events, reported in the cycle after their cause
+  typedef struct packed {
+    logic promoted;
+    logic rollback;
+    logic fast_retrain;
+    logic full_retrain;
+    logic ack_ignored;
+  } rec_evt_t;
+
+  // REC_STATUS fields and the reference MSE of every pair
+  typedef struct packed {
+    rec_state_e                              state;
+    logic                                    episode;    // X
+    logic                                    ref_valid;
+    logic [NumPairs-1:0][MseWidth-1:0]       mse_ref;    // 0 while invalid
+  } rec_status_t;
+
 endpackage
