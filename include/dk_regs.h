@@ -50,6 +50,25 @@ extern "C" {
 #define DK_REG_EXPORT_DWELL       0x080u
 #define DK_REG_SUPER_STATUS       0x084u
 #define DK_REG_EXPORT_LIMIT_CNT   0x088u
+#define DK_REG_CKPT_STATUS        0x08Cu
+#define DK_REG_CKPT_INJECT        0x090u
+#define DK_REG_REC_STATUS         0x094u
+#define DK_REG_REC_CEIL           0x098u
+#define DK_REG_REC_DIV            0x09Cu
+#define DK_REG_REC_SAT            0x0A0u
+#define DK_REG_REC_SNAP           0x0A4u
+#define DK_REG_REC_VERIFY         0x0A8u
+#define DK_REG_REC_RETRAIN        0x0ACu
+#define DK_REG_REC_LIMIT          0x0B0u
+#define DK_REG_ECC_CORR_CNT       0x0B4u
+#define DK_REG_ECC_UNCORR_CNT     0x0B8u
+#define DK_REG_SNAP_DONE_CNT      0x0BCu
+#define DK_REG_SNAP_ABANDON_CNT   0x0C0u
+#define DK_REG_SNAP_PROMOTE_CNT   0x0C4u
+#define DK_REG_ROLLBACK_CNT       0x0C8u
+#define DK_REG_FAST_RETRAIN_CNT   0x0CCu
+#define DK_REG_FULL_RETRAIN_CNT   0x0D0u
+#define DK_REG_ACK_IGNORED_CNT    0x0D4u
 
 /* pair register block */
 #define DK_NUM_PAIRS              4u
@@ -69,6 +88,7 @@ extern "C" {
 #define DK_PAIR_SNR_MARGIN        0x28u
 #define DK_PAIR_PHASE             0x2Cu
 #define DK_PAIR_SAT_DFE           0x30u
+#define DK_PAIR_MSE_REF           0x34u
 
 #define DK_REG_PAIR(p, reg)       (DK_REG_PAIR_BASE + DK_REG_PAIR_STRIDE * (uint32_t)(p) + (uint32_t)(reg))
 
@@ -116,6 +136,17 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_RST_PAIR_MSE           0x00000000u
 #define DK_RST_PAIR_SNR_MARGIN    0x00000D9Au
 #define DK_RST_PAIR_PHASE         0x00000000u
+#define DK_RST_PAIR_MSE_REF       0x00000000u
+#define DK_RST_CKPT_STATUS        0x00000000u
+#define DK_RST_CKPT_INJECT        0x00000000u
+#define DK_RST_REC_STATUS         0x00000000u
+#define DK_RST_REC_CEIL           0x000011ECu
+#define DK_RST_REC_DIV            0x20000100u
+#define DK_RST_REC_SAT            0x00400400u
+#define DK_RST_REC_SNAP           0x10000400u
+#define DK_RST_REC_VERIFY         0x40000800u
+#define DK_RST_REC_RETRAIN        0x40001000u
+#define DK_RST_REC_LIMIT          0x00802000u
 
 /* ============================================================================
  * Fields
@@ -204,7 +235,8 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_ADAPT_CTRL_FFE_EN      0x00000004u
 #define DK_ADAPT_CTRL_DFE_EN      0x00000008u
 #define DK_ADAPT_CTRL_SCHED_EN    0x00000100u
-#define DK_ADAPT_CTRL_MASK        0x0000010Fu
+#define DK_ADAPT_CTRL_REC_EN      0x00000200u
+#define DK_ADAPT_CTRL_MASK        0x0000030Fu
 
 /* CANC_STEP and CANC_STEP_LIVE */
 #define DK_CANC_STEP_Q_SHIFT      0u
@@ -279,6 +311,88 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_PHASE_SHIFT            0u
 #define DK_PHASE_MASK             0x000003FFu
 
+/* CKPT_STATUS */
+#define DK_CKPT_STATUS_BANK0_SHIFT    0u
+#define DK_CKPT_STATUS_BANK0_MASK     0x00000003u
+#define DK_CKPT_STATUS_BANK1_SHIFT    2u
+#define DK_CKPT_STATUS_BANK1_MASK     0x0000000Cu
+#define DK_CKPT_STATUS_SNAP_BUSY      0x00000010u
+#define DK_CKPT_STATUS_RB_BUSY        0x00000020u
+
+/* bank state codes, as in CKPT_STATUS */
+#define DK_BANK_EMPTY             0u
+#define DK_BANK_PENDING           1u
+#define DK_BANK_VALID             2u
+
+/* CKPT_INJECT */
+#define DK_CKPT_INJECT_EN             0x00000001u
+#define DK_CKPT_INJECT_DOUBLE         0x00000002u
+#define DK_CKPT_INJECT_BIT_A_SHIFT    2u
+#define DK_CKPT_INJECT_BIT_A_MASK     0x000000FCu
+#define DK_CKPT_INJECT_BIT_B_SHIFT    8u
+#define DK_CKPT_INJECT_BIT_B_MASK     0x00003F00u
+#define DK_CKPT_INJECT_INDEX_SHIFT    16u
+#define DK_CKPT_INJECT_INDEX_MASK     0x07FF0000u
+#define DK_CKPT_INJECT_MASK           0x07FF3FFFu
+
+/* snapshot words per build and codeword bits */
+#define DK_CKPT_WORDS_FULL        1905u
+#define DK_CKPT_WORDS_AP          1009u
+#define DK_CKPT_CODE_BITS         39u
+
+/* REC_STATUS */
+#define DK_REC_STATUS_STATE_SHIFT     0u
+#define DK_REC_STATUS_STATE_MASK      0x00000007u
+#define DK_REC_STATUS_EPISODE         0x00000008u
+#define DK_REC_STATUS_REF_VALID       0x00000010u
+
+/* recovery state codes, as in REC_STATUS */
+#define DK_REC_IDLE               0u
+#define DK_REC_WATCH              1u
+#define DK_REC_ROLLBACK           2u
+#define DK_REC_VERIFY             3u
+#define DK_REC_FR_REQ             4u
+#define DK_REC_READAPT            5u
+#define DK_REC_FULL               6u
+
+/* REC_CEIL, a ceiling written above DK_MSE_CEIL_MAX is stored as it */
+#define DK_REC_CEIL_MSE_CEIL_SHIFT    0u
+#define DK_REC_CEIL_MSE_CEIL_MASK     0x00001FFFu
+#define DK_REC_CEIL_DIV_SHIFT_SHIFT   16u
+#define DK_REC_CEIL_DIV_SHIFT_MASK    0x00070000u
+#define DK_REC_CEIL_MASK              0x00071FFFu
+#define DK_MSE_CEIL_MAX               4588u
+
+/* REC_DIV, REC_SAT, REC_SNAP, REC_VERIFY and REC_RETRAIN, in strobes */
+#define DK_REC_DIV_COUNT_SHIFT            0u
+#define DK_REC_DIV_COUNT_MASK             0x0000FFFFu
+#define DK_REC_DIV_REF_SETTLE_SHIFT       16u
+#define DK_REC_DIV_REF_SETTLE_MASK        0xFFFF0000u
+#define DK_REC_SAT_WINDOW_SHIFT           0u
+#define DK_REC_SAT_WINDOW_MASK            0x0000FFFFu
+#define DK_REC_SAT_LIMIT_SHIFT            16u
+#define DK_REC_SAT_LIMIT_MASK             0xFFFF0000u
+#define DK_REC_SNAP_INTERVAL_SHIFT        0u
+#define DK_REC_SNAP_INTERVAL_MASK         0x0000FFFFu
+#define DK_REC_SNAP_PROBATION_SHIFT       16u
+#define DK_REC_SNAP_PROBATION_MASK        0xFFFF0000u
+#define DK_REC_VERIFY_VERIFY_SHIFT        0u
+#define DK_REC_VERIFY_VERIFY_MASK         0x0000FFFFu
+#define DK_REC_VERIFY_SETTLE_SHIFT        16u
+#define DK_REC_VERIFY_SETTLE_MASK         0xFFFF0000u
+#define DK_REC_RETRAIN_ACK_TIMEOUT_SHIFT  0u
+#define DK_REC_RETRAIN_ACK_TIMEOUT_MASK   0x0000FFFFu
+#define DK_REC_RETRAIN_READAPT_SHIFT      16u
+#define DK_REC_RETRAIN_READAPT_MASK       0xFFFF0000u
+
+/* REC_LIMIT, the episode limit in units of DK_REC_EPISODE_UNIT strobes */
+#define DK_REC_LIMIT_FLAG_SHIFT       0u
+#define DK_REC_LIMIT_FLAG_MASK        0x0000FFFFu
+#define DK_REC_LIMIT_EPISODE_SHIFT    16u
+#define DK_REC_LIMIT_EPISODE_MASK     0x00FF0000u
+#define DK_REC_LIMIT_MASK             0x00FFFFFFu
+#define DK_REC_EPISODE_UNIT           256u
+
 /* ============================================================================
  * Interrupt status and enable bits
  * ============================================================================ */
@@ -293,7 +407,15 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_IRQ_SATURATION         0x00000080u
 #define DK_IRQ_EXPORT_DONE        0x00000100u
 #define DK_IRQ_EXPORT_ABORT       0x00000200u
-#define DK_IRQ_MASK               0x000003FFu
+#define DK_IRQ_ECC_CORRECTED      0x00000400u
+#define DK_IRQ_ECC_UNCORRECTED    0x00000800u
+#define DK_IRQ_SNAP_PROMOTED      0x00001000u
+#define DK_IRQ_SNAP_ABANDONED     0x00002000u
+#define DK_IRQ_ROLLBACK           0x00004000u
+#define DK_IRQ_FAST_RETRAIN       0x00008000u
+#define DK_IRQ_FULL_RETRAIN       0x00010000u
+#define DK_IRQ_ACK_IGNORED        0x00020000u
+#define DK_IRQ_MASK               0x0003FFFFu
 
 /* ============================================================================
  * Coefficient bus word addresses

@@ -32,6 +32,7 @@ rtl/timing/dk_timing.sv
 rtl/regs/dk_counter.sv
 rtl/regs/dk_coef_window.sv
 rtl/regs/dk_regs.sv
+rtl/super/dk_recov.sv
 rtl/super/dk_sched.sv
 rtl/super/dk_export.sv
 rtl/super/dk_super.sv

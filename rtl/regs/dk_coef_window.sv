@@ -31,9 +31,9 @@ module dk_coef_window
   output logic [31:0]                   coef_rdata_o,
   output logic                          commit_o,
 
-  // coefficient bus
+  // coefficient bus request and its read data, both through the arbiter
   output cbus_req_t                     cbus_req_o,
-  input  cbus_rsp_t [CbusHolders-1:0]   cbus_rsp_i
+  input  cbus_rsp_t                     cbus_rsp_i
 );
 
   localparam int unsigned EchoTaps   = echo_taps_of(ApBuild);
@@ -94,7 +94,6 @@ module dk_coef_window
   logic                     read_wait_q;
   logic                     read_rsp_q;
   logic [CbusAddrWidth-1:0] read_addr_q;
-  logic [CbusDataWidth-1:0] rsp_data;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -152,15 +151,6 @@ module dk_coef_window
   // Read command
   // ==========================================================================
 
-  always_comb begin
-    rsp_data = '0;
-    for (int h = 0; h < CbusHolders; h++) begin
-      if (cbus_rsp_i[h].hit) begin
-        rsp_data = rsp_data | cbus_rsp_i[h].rdata;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_busy_q <= 1'b0;
@@ -180,7 +170,7 @@ module dk_coef_window
         read_busy_q <= 1'b0;
       end
       if (read_rsp_q) begin
-        rdata_q <= rsp_data;
+        rdata_q <= cbus_rsp_i.rdata;
       end
     end
   end
@@ -238,18 +228,10 @@ module dk_coef_window
   // Assertions
   // ==========================================================================
 
-  logic [CbusHolders-1:0] rsp_hits;
-
-  always_comb begin
-    for (int h = 0; h < CbusHolders; h++) begin
-      rsp_hits[h] = cbus_rsp_i[h].hit;
-    end
-  end
-
   // The assertion macros sample the reset as data in disable iff.
   /* verilator lint_off SYNCASYNCNET */
   `DK_ASSERT(a_one_request, !(issue && read_req_q), clk_i, rst_ni)
-  `DK_ASSERT(a_one_hit, $onehot0(rsp_hits), clk_i, rst_ni)
+  `DK_ASSERT(a_read_hit, read_rsp_q |-> cbus_rsp_i.hit, clk_i, rst_ni)
   `DK_ASSERT(a_no_done_while_pending,
              !(pending && done_i && (sel_addr_i || sel_wdata_i || sel_cmd_i)), clk_i, rst_ni)
   `DK_ASSERT(a_read_busy_one, !(launch && read_busy_q), clk_i, rst_ni)

@@ -25,10 +25,12 @@ module dk_regs
   output logic                                pready_o,
   output logic                                pslverr_o,
 
-  // configuration and coefficient bus
+  // configuration and coefficient window
   output cfg_t                                cfg_o,
+  output rec_cfg_t                            rec_cfg_o,
+  output ckpt_inject_t                        ckpt_inject_o,
   output cbus_req_t                           cbus_req_o,
-  input  cbus_rsp_t [CbusHolders-1:0]         cbus_rsp_i,
+  input  cbus_rsp_t                           cbus_rsp_i,
 
   // events
   input  cond_evt_t [NumPairs-1:0]            cond_evt_i,
@@ -42,6 +44,8 @@ module dk_regs
   input  logic [NumPairs-1:0]                 dfe_sat_i,
   input  exp_evt_t                            exp_evt_i,
   input  super_status_t                       super_status_i,
+  input  ckpt_evt_t                           ckpt_stat_i,
+  input  rec_evt_t                            rec_evt_i,
 
   // status
   input  logic [NumPairs-1:0]                 thp_ready_i,
@@ -49,6 +53,8 @@ module dk_regs
   input  logic [NumPairs-1:0][MseWidth-1:0]   mse_i,
   input  logic [NumPairs-1:0][MseWidth-1:0]   margin_i,
   input  logic [NumPairs-1:0][PhaseWidth-1:0] phase_i,
+  input  ckpt_status_t                        ckpt_status_i,
+  input  rec_status_t                         rec_status_i,
   output logic                                irq_o
 );
 
@@ -56,43 +62,62 @@ module dk_regs
   // Register map
   // ==========================================================================
 
-  localparam logic [11:0] AddrId           = 12'h000;
-  localparam logic [11:0] AddrBuild        = 12'h004;
-  localparam logic [11:0] AddrStatus       = 12'h008;
-  localparam logic [11:0] AddrCtrl         = 12'h00C;
-  localparam logic [11:0] AddrCommit       = 12'h010;
-  localparam logic [11:0] AddrLoopStep     = 12'h014;
-  localparam logic [11:0] AddrTimStep      = 12'h018;
-  localparam logic [11:0] AddrLoopStepLive = 12'h01C;
-  localparam logic [11:0] AddrTimStepLive  = 12'h020;
-  localparam logic [11:0] AddrAgcTarget    = 12'h024;
-  localparam logic [11:0] AddrImpCfg       = 12'h028;
-  localparam logic [11:0] AddrTimLimit     = 12'h02C;
-  localparam logic [11:0] AddrMseTarget    = 12'h030;
-  localparam logic [11:0] AddrAdaptCtrl    = 12'h034;
-  localparam logic [11:0] AddrCancStep     = 12'h038;
-  localparam logic [11:0] AddrFfeStep      = 12'h03C;
-  localparam logic [11:0] AddrCoefAddr     = 12'h040;
-  localparam logic [11:0] AddrCoefWdata    = 12'h044;
-  localparam logic [11:0] AddrCoefRdata    = 12'h048;
-  localparam logic [11:0] AddrCoefCmd      = 12'h04C;
-  localparam logic [11:0] AddrIrqStatus    = 12'h050;
-  localparam logic [11:0] AddrIrqEnable    = 12'h054;
-  localparam logic [11:0] AddrCancStepLive = 12'h058;
-  localparam logic [11:0] AddrFfeStepLive  = 12'h05C;
-  localparam logic [11:0] AddrUnderrunCnt  = 12'h060;
-  localparam logic [11:0] AddrLoadErrCnt   = 12'h064;
-  localparam logic [11:0] AddrTimSatCnt    = 12'h068;
-  localparam logic [11:0] AddrSchedHold    = 12'h070;
-  localparam logic [11:0] AddrSchedSettle  = 12'h074;
-  localparam logic [11:0] AddrFfeInit      = 12'h078;
-  localparam logic [11:0] AddrExportMse    = 12'h07C;
-  localparam logic [11:0] AddrExportDwell  = 12'h080;
-  localparam logic [11:0] AddrSuperStatus  = 12'h084;
-  localparam logic [11:0] AddrExpLimitCnt  = 12'h088;
+  localparam logic [11:0] AddrId             = 12'h000;
+  localparam logic [11:0] AddrBuild          = 12'h004;
+  localparam logic [11:0] AddrStatus         = 12'h008;
+  localparam logic [11:0] AddrCtrl           = 12'h00C;
+  localparam logic [11:0] AddrCommit         = 12'h010;
+  localparam logic [11:0] AddrLoopStep       = 12'h014;
+  localparam logic [11:0] AddrTimStep        = 12'h018;
+  localparam logic [11:0] AddrLoopStepLive   = 12'h01C;
+  localparam logic [11:0] AddrTimStepLive    = 12'h020;
+  localparam logic [11:0] AddrAgcTarget      = 12'h024;
+  localparam logic [11:0] AddrImpCfg         = 12'h028;
+  localparam logic [11:0] AddrTimLimit       = 12'h02C;
+  localparam logic [11:0] AddrMseTarget      = 12'h030;
+  localparam logic [11:0] AddrAdaptCtrl      = 12'h034;
+  localparam logic [11:0] AddrCancStep       = 12'h038;
+  localparam logic [11:0] AddrFfeStep        = 12'h03C;
+  localparam logic [11:0] AddrCoefAddr       = 12'h040;
+  localparam logic [11:0] AddrCoefWdata      = 12'h044;
+  localparam logic [11:0] AddrCoefRdata      = 12'h048;
+  localparam logic [11:0] AddrCoefCmd        = 12'h04C;
+  localparam logic [11:0] AddrIrqStatus      = 12'h050;
+  localparam logic [11:0] AddrIrqEnable      = 12'h054;
+  localparam logic [11:0] AddrCancStepLive   = 12'h058;
+  localparam logic [11:0] AddrFfeStepLive    = 12'h05C;
+  localparam logic [11:0] AddrUnderrunCnt    = 12'h060;
+  localparam logic [11:0] AddrLoadErrCnt     = 12'h064;
+  localparam logic [11:0] AddrTimSatCnt      = 12'h068;
+  localparam logic [11:0] AddrSchedHold      = 12'h070;
+  localparam logic [11:0] AddrSchedSettle    = 12'h074;
+  localparam logic [11:0] AddrFfeInit        = 12'h078;
+  localparam logic [11:0] AddrExportMse      = 12'h07C;
+  localparam logic [11:0] AddrExportDwell    = 12'h080;
+  localparam logic [11:0] AddrSuperStatus    = 12'h084;
+  localparam logic [11:0] AddrExpLimitCnt    = 12'h088;
+  localparam logic [11:0] AddrCkptStatus     = 12'h08C;
+  localparam logic [11:0] AddrCkptInject     = 12'h090;
+  localparam logic [11:0] AddrRecStatus      = 12'h094;
+  localparam logic [11:0] AddrRecCeil        = 12'h098;
+  localparam logic [11:0] AddrRecDiv         = 12'h09C;
+  localparam logic [11:0] AddrRecSat         = 12'h0A0;
+  localparam logic [11:0] AddrRecSnap        = 12'h0A4;
+  localparam logic [11:0] AddrRecVerify      = 12'h0A8;
+  localparam logic [11:0] AddrRecRetrain     = 12'h0AC;
+  localparam logic [11:0] AddrRecLimit       = 12'h0B0;
+  localparam logic [11:0] AddrEccCorrCnt     = 12'h0B4;
+  localparam logic [11:0] AddrEccUncorrCnt   = 12'h0B8;
+  localparam logic [11:0] AddrSnapDoneCnt    = 12'h0BC;
+  localparam logic [11:0] AddrSnapAbandonCnt = 12'h0C0;
+  localparam logic [11:0] AddrSnapPromoteCnt = 12'h0C4;
+  localparam logic [11:0] AddrRollbackCnt    = 12'h0C8;
+  localparam logic [11:0] AddrFastRetrainCnt = 12'h0CC;
+  localparam logic [11:0] AddrFullRetrainCnt = 12'h0D0;
+  localparam logic [11:0] AddrAckIgnoredCnt  = 12'h0D4;
 
-  localparam logic [11:0] AddrPairBase     = 12'h100;
-  localparam logic [11:0] AddrPairEnd      = 12'h200;
+  localparam logic [11:0] AddrPairBase       = 12'h100;
+  localparam logic [11:0] AddrPairEnd        = 12'h200;
 
   // pair registers, word index inside the pair block
   typedef enum logic [3:0] {
@@ -108,10 +133,11 @@ module dk_regs
     PairMse        = 4'd9,
     PairSnrMargin  = 4'd10,
     PairPhase      = 4'd11,
-    PairSatDfe     = 4'd12
+    PairSatDfe     = 4'd12,
+    PairMseRef     = 4'd13
   } pair_reg_e;
 
-  localparam int unsigned PairRegs   = 13;
+  localparam int unsigned PairRegs   = 14;
   localparam int unsigned CountWidth = 16;
 
   function automatic logic pair_counter(input logic [3:0] index);
@@ -136,6 +162,13 @@ module dk_regs
   localparam logic [31:0] FfeInitReset    = 32'h0000_4000;
   localparam logic [31:0] ExpMseReset     = 32'h0000_0400;
   localparam logic [31:0] ExpDwellReset   = 32'h0000_0100;
+  localparam logic [31:0] RecCeilReset    = 32'h0000_11EC;
+  localparam logic [31:0] RecDivReset     = 32'h2000_0100;
+  localparam logic [31:0] RecSatReset     = 32'h0040_0400;
+  localparam logic [31:0] RecSnapReset    = 32'h1000_0400;
+  localparam logic [31:0] RecVerifyReset  = 32'h4000_0800;
+  localparam logic [31:0] RecRetrainReset = 32'h4000_1000;
+  localparam logic [31:0] RecLimitReset   = 32'h0080_2000;
 
   localparam logic [31:0] CtrlMask        = 32'h0000_000F;
   localparam logic [31:0] LoopStepMask    = 32'h000F_1F0F;
@@ -144,26 +177,53 @@ module dk_regs
   localparam logic [31:0] ImpCfgMask      = 32'hFFFF_03FF;
   localparam logic [31:0] TimLimitMask    = 32'h0000_0007;
   localparam logic [31:0] MseTargetMask   = 32'h00FF_FFFF;
-  localparam logic [31:0] AdaptCtrlMask   = 32'h0000_010F;
+  localparam logic [31:0] AdaptCtrlMask   = 32'h0000_030F;
   localparam logic [31:0] StepMask        = 32'h001F_1F1F;
   localparam logic [31:0] SchedMask       = 32'hFFFF_FFFF;
   localparam logic [31:0] FfeInitMask     = 32'h000F_FFFF;
   localparam logic [31:0] ExpMseMask      = 32'h00FF_FFFF;
   localparam logic [31:0] ExpDwellMask    = 32'h0000_FFFF;
-  localparam logic [31:0] IrqMask         = 32'h0000_03FF;
+  localparam logic [31:0] CkptInjectMask  = 32'h07FF_3FFF;
+  localparam logic [31:0] RecCeilMask     = 32'h0007_1FFF;
+  localparam logic [31:0] RecWordMask     = 32'hFFFF_FFFF;
+  localparam logic [31:0] RecLimitMask    = 32'h00FF_FFFF;
+  localparam logic [31:0] IrqMask         = 32'h0003_FFFF;
 
   // interrupt status bits
-  localparam int unsigned IrqAdcMissing    = 0;
-  localparam int unsigned IrqAdcOffstrobe  = 1;
-  localparam int unsigned IrqUnderrun      = 2;
-  localparam int unsigned IrqLoadError     = 3;
-  localparam int unsigned IrqThpIncomplete = 4;
-  localparam int unsigned IrqRateRefused   = 5;
-  localparam int unsigned IrqTimingLoss    = 6;
-  localparam int unsigned IrqSaturation    = 7;
-  localparam int unsigned IrqExportDone    = 8;
-  localparam int unsigned IrqExportAbort   = 9;
-  localparam int unsigned IrqBits          = 10;
+  localparam int unsigned IrqAdcMissing     = 0;
+  localparam int unsigned IrqAdcOffstrobe   = 1;
+  localparam int unsigned IrqUnderrun       = 2;
+  localparam int unsigned IrqLoadError      = 3;
+  localparam int unsigned IrqThpIncomplete  = 4;
+  localparam int unsigned IrqRateRefused    = 5;
+  localparam int unsigned IrqTimingLoss     = 6;
+  localparam int unsigned IrqSaturation     = 7;
+  localparam int unsigned IrqExportDone     = 8;
+  localparam int unsigned IrqExportAbort    = 9;
+  localparam int unsigned IrqEccCorrected   = 10;
+  localparam int unsigned IrqEccUncorrected = 11;
+  localparam int unsigned IrqSnapPromoted   = 12;
+  localparam int unsigned IrqSnapAbandoned  = 13;
+  localparam int unsigned IrqRollback       = 14;
+  localparam int unsigned IrqFastRetrain    = 15;
+  localparam int unsigned IrqFullRetrain    = 16;
+  localparam int unsigned IrqAckIgnored     = 17;
+  localparam int unsigned IrqBits           = 18;
+
+  // recovery and checkpoint counters in address order from ECC_CORR_CNT
+  typedef enum logic [3:0] {
+    CountEccCorrected     = 4'd0,
+    CountEccUncorrectable = 4'd1,
+    CountSnapDone         = 4'd2,
+    CountSnapAbandon      = 4'd3,
+    CountSnapPromote      = 4'd4,
+    CountRollback         = 4'd5,
+    CountFastRetrain      = 4'd6,
+    CountFullRetrain      = 4'd7,
+    CountAckIgnored       = 4'd8
+  } rec_count_e;
+
+  localparam int unsigned RecCounts = 9;
 
   // ==========================================================================
   // Decode
@@ -185,19 +245,24 @@ module dk_regs
     mapped    = 1'b1;
     read_only = 1'b0;
     if (in_pair) begin
-      mapped    = addr[5:2] <= PairSatDfe;
+      mapped    = addr[5:2] <= PairMseRef;
       read_only = !pair_counter(addr[5:2]);
     end else begin
       case (addr)
         AddrId, AddrBuild, AddrStatus, AddrLoopStepLive, AddrTimStepLive, AddrCoefRdata,
-        AddrCancStepLive, AddrFfeStepLive, AddrSuperStatus: begin
+        AddrCancStepLive, AddrFfeStepLive, AddrSuperStatus, AddrCkptStatus,
+        AddrRecStatus: begin
           read_only = 1'b1;
         end
         AddrCtrl, AddrCommit, AddrLoopStep, AddrTimStep, AddrAgcTarget, AddrImpCfg,
         AddrTimLimit, AddrMseTarget, AddrAdaptCtrl, AddrCancStep, AddrFfeStep,
         AddrCoefAddr, AddrCoefWdata, AddrCoefCmd, AddrIrqStatus, AddrIrqEnable,
         AddrUnderrunCnt, AddrLoadErrCnt, AddrTimSatCnt, AddrSchedHold, AddrSchedSettle,
-        AddrFfeInit, AddrExportMse, AddrExportDwell, AddrExpLimitCnt: begin
+        AddrFfeInit, AddrExportMse, AddrExportDwell, AddrExpLimitCnt, AddrCkptInject,
+        AddrRecCeil, AddrRecDiv, AddrRecSat, AddrRecSnap, AddrRecVerify, AddrRecRetrain,
+        AddrRecLimit, AddrEccCorrCnt, AddrEccUncorrCnt, AddrSnapDoneCnt, AddrSnapAbandonCnt,
+        AddrSnapPromoteCnt, AddrRollbackCnt, AddrFastRetrainCnt, AddrFullRetrainCnt,
+        AddrAckIgnoredCnt: begin
           read_only = 1'b0;
         end
         default: begin
@@ -326,6 +391,24 @@ module dk_regs
   logic [31:0] export_mse_q;
   logic [31:0] export_dwell_q;
   logic [31:0] irq_enable_q;
+  logic [31:0] ckpt_inject_q;
+  logic [31:0] rec_ceil_q;
+  logic [31:0] rec_div_q;
+  logic [31:0] rec_sat_q;
+  logic [31:0] rec_snap_q;
+  logic [31:0] rec_verify_q;
+  logic [31:0] rec_retrain_q;
+  logic [31:0] rec_limit_q;
+
+  // a ceiling written above the limit is stored as the limit
+  function automatic logic [31:0] limit_ceil(input logic [31:0] value);
+    logic [31:0] result;
+    result = value;
+    if (value[MseCeilWidth-1:0] > MseCeilWidth'(MseCeilMax)) begin
+      result[MseCeilWidth-1:0] = MseCeilWidth'(MseCeilMax);
+    end
+    return result;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,6 +432,14 @@ module dk_regs
       export_mse_q   <= ExpMseReset;
       export_dwell_q <= ExpDwellReset;
       irq_enable_q   <= '0;
+      ckpt_inject_q  <= '0;
+      rec_ceil_q     <= RecCeilReset;
+      rec_div_q      <= RecDivReset;
+      rec_sat_q      <= RecSatReset;
+      rec_snap_q     <= RecSnapReset;
+      rec_verify_q   <= RecVerifyReset;
+      rec_retrain_q  <= RecRetrainReset;
+      rec_limit_q    <= RecLimitReset;
     end else begin
       if (commit) begin
         loop_live_q <= loop_step_q;
@@ -374,6 +465,14 @@ module dk_regs
           AddrExportMse:   export_mse_q   <= merge(export_mse_q, ExpMseMask);
           AddrExportDwell: export_dwell_q <= merge(export_dwell_q, ExpDwellMask);
           AddrIrqEnable:   irq_enable_q   <= merge(irq_enable_q, IrqMask);
+          AddrCkptInject:  ckpt_inject_q  <= merge(ckpt_inject_q, CkptInjectMask);
+          AddrRecCeil:     rec_ceil_q     <= limit_ceil(merge(rec_ceil_q, RecCeilMask));
+          AddrRecDiv:      rec_div_q      <= merge(rec_div_q, RecWordMask);
+          AddrRecSat:      rec_sat_q      <= merge(rec_sat_q, RecWordMask);
+          AddrRecSnap:     rec_snap_q     <= merge(rec_snap_q, RecWordMask);
+          AddrRecVerify:   rec_verify_q   <= merge(rec_verify_q, RecWordMask);
+          AddrRecRetrain:  rec_retrain_q  <= merge(rec_retrain_q, RecWordMask);
+          AddrRecLimit:    rec_limit_q    <= merge(rec_limit_q, RecLimitMask);
           default: ;
         endcase
       end
@@ -417,6 +516,34 @@ module dk_regs
     cfg_o.export_dwell = export_dwell_q[15:0];
   end
 
+  always_comb begin
+    rec_cfg_o               = '0;
+    rec_cfg_o.rec_en        = adapt_ctrl_q[9];
+    rec_cfg_o.mse_ceil      = rec_ceil_q[MseCeilWidth-1:0];
+    rec_cfg_o.div_shift     = rec_ceil_q[18:16];
+    rec_cfg_o.div_count     = rec_div_q[15:0];
+    rec_cfg_o.ref_settle    = rec_div_q[31:16];
+    rec_cfg_o.sat_window    = rec_sat_q[15:0];
+    rec_cfg_o.sat_limit     = rec_sat_q[31:16];
+    rec_cfg_o.snap_interval = rec_snap_q[15:0];
+    rec_cfg_o.probation     = rec_snap_q[31:16];
+    rec_cfg_o.verify        = rec_verify_q[15:0];
+    rec_cfg_o.verify_settle = rec_verify_q[31:16];
+    rec_cfg_o.ack_timeout   = rec_retrain_q[15:0];
+    rec_cfg_o.readapt       = rec_retrain_q[31:16];
+    rec_cfg_o.flag_limit    = rec_limit_q[15:0];
+    rec_cfg_o.episode_limit = rec_limit_q[23:16];
+  end
+
+  always_comb begin
+    ckpt_inject_o            = '0;
+    ckpt_inject_o.en         = ckpt_inject_q[0];
+    ckpt_inject_o.double_bit = ckpt_inject_q[1];
+    ckpt_inject_o.bit_a      = ckpt_inject_q[7:2];
+    ckpt_inject_o.bit_b      = ckpt_inject_q[13:8];
+    ckpt_inject_o.index      = ckpt_inject_q[26:16];
+  end
+
   // ==========================================================================
   // Interrupts
   // ==========================================================================
@@ -447,14 +574,22 @@ module dk_regs
       irq_event[IrqAdcMissing]   |= cond_evt[p].adc_missing;
       irq_event[IrqAdcOffstrobe] |= cond_evt[p].adc_offstrobe;
     end
-    irq_event[IrqUnderrun]      = tx_evt_i.underrun;
-    irq_event[IrqLoadError]     = tx_evt_i.load_error;
-    irq_event[IrqThpIncomplete] = tx_evt_i.incomplete;
-    irq_event[IrqRateRefused]   = rate_refused_i;
-    irq_event[IrqTimingLoss]    = |tloss_evt;
-    irq_event[IrqSaturation]    = |pair_sat || tim_sat_evt;
-    irq_event[IrqExportDone]    = exp_evt_i.done;
-    irq_event[IrqExportAbort]   = exp_evt_i.aborted;
+    irq_event[IrqUnderrun]       = tx_evt_i.underrun;
+    irq_event[IrqLoadError]      = tx_evt_i.load_error;
+    irq_event[IrqThpIncomplete]  = tx_evt_i.incomplete;
+    irq_event[IrqRateRefused]    = rate_refused_i;
+    irq_event[IrqTimingLoss]     = |tloss_evt;
+    irq_event[IrqSaturation]     = |pair_sat || tim_sat_evt;
+    irq_event[IrqExportDone]     = exp_evt_i.done;
+    irq_event[IrqExportAbort]    = exp_evt_i.aborted;
+    irq_event[IrqEccCorrected]   = ckpt_stat_i.rb_corrected;
+    irq_event[IrqEccUncorrected] = ckpt_stat_i.rb_uncorrectable;
+    irq_event[IrqSnapPromoted]   = rec_evt_i.promoted;
+    irq_event[IrqSnapAbandoned]  = ckpt_stat_i.snap_abandon;
+    irq_event[IrqRollback]       = rec_evt_i.rollback;
+    irq_event[IrqFastRetrain]    = rec_evt_i.fast_retrain;
+    irq_event[IrqFullRetrain]    = rec_evt_i.full_retrain;
+    irq_event[IrqAckIgnored]     = rec_evt_i.ack_ignored;
   end
 
   assign irq_clear = (write && (addr == AddrIrqStatus) && pstrb_i[0]) ? pwdata_i[IrqBits-1:0] : '0;
@@ -524,6 +659,45 @@ module dk_regs
     .count_o (limit_count)
   );
 
+  // Checkpoint and recovery events already arrive in their counting cycle,
+  // so they are neither delayed nor masked by the flush here. rb_empty and
+  // rb_done have no counter.
+  logic [RecCounts-1:0]                 rec_event;
+  logic [RecCounts-1:0][CountWidth-1:0] rec_count;
+  logic                                 rec_in_range;
+  logic [3:0]                           rec_index;
+
+  always_comb begin
+    rec_event                        = '0;
+    rec_event[CountEccCorrected]     = ckpt_stat_i.rb_corrected;
+    rec_event[CountEccUncorrectable] = ckpt_stat_i.rb_uncorrectable;
+    rec_event[CountSnapDone]         = ckpt_stat_i.snap_done;
+    rec_event[CountSnapAbandon]      = ckpt_stat_i.snap_abandon;
+    rec_event[CountSnapPromote]      = rec_evt_i.promoted;
+    rec_event[CountRollback]         = rec_evt_i.rollback;
+    rec_event[CountFastRetrain]      = rec_evt_i.fast_retrain;
+    rec_event[CountFullRetrain]      = rec_evt_i.full_retrain;
+    rec_event[CountAckIgnored]       = rec_evt_i.ack_ignored;
+  end
+
+  assign rec_in_range = (addr >= AddrEccCorrCnt) && (addr <= AddrAckIgnoredCnt);
+  assign rec_index    = 4'((addr - AddrEccCorrCnt) >> 2);
+
+  for (genvar c = 0; c < RecCounts; c++) begin : g_rec_count
+    dk_counter #(
+      .Width (CountWidth)
+    ) u_count (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear && rec_in_range && (rec_index == 4'(c))),
+      .event_i (rec_event[c]),
+      .count_o (rec_count[c])
+    );
+  end : g_rec_count
+
+  logic unused_ckpt_stat;
+  assign unused_ckpt_stat = ckpt_stat_i.rb_empty ^ ckpt_stat_i.rb_done;
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     logic [PairRegs-1:0] pair_event;
 
@@ -542,7 +716,7 @@ module dk_regs
     end
 
     logic unused_status_slots;
-    assign unused_status_slots = ^pair_event[PairPhase:PairMse];
+    assign unused_status_slots = ^{pair_event[PairPhase:PairMse], pair_event[PairMseRef]};
 
     for (genvar c = 0; c < PairRegs; c++) begin : g_count
       if (pair_counter(4'(c))) begin : g_counter
@@ -567,11 +741,17 @@ module dk_regs
 
   logic [31:0] status;
   logic [31:0] super_status;
+  logic [31:0] ckpt_status;
+  logic [31:0] rec_status;
 
   assign status       = {23'd0, full_retrain_i, thp_ready_i, ctrl_i.mode, ctrl_i.rate};
   assign super_status = {12'd0, super_status_i.limited, super_status_i.aborted,
                          super_status_i.done, super_status_i.active, 3'd0,
                          super_status_i.ffe_shift, 5'd0, super_status_i.phase};
+  assign ckpt_status  = {26'd0, ckpt_status_i.rb_busy, ckpt_status_i.snap_busy,
+                         ckpt_status_i.bank[1], ckpt_status_i.bank[0]};
+  assign rec_status   = {27'd0, rec_status_i.ref_valid, rec_status_i.episode,
+                         rec_status_i.state};
 
   always_comb begin
     read_value = '0;
@@ -580,6 +760,7 @@ module dk_regs
         PairMse:       read_value = 32'(mse_i[pair_index]);
         PairSnrMargin: read_value = 32'(margin_i[pair_index]);
         PairPhase:     read_value = 32'(phase_i[pair_index]);
+        PairMseRef:    read_value = 32'(rec_status_i.mse_ref[pair_index]);
         default: begin
           if (addr[5:2] < 4'(PairRegs)) begin
             read_value = 32'(pair_count[pair_index][addr[5:2]]);
@@ -620,7 +801,21 @@ module dk_regs
         AddrUnderrunCnt:  read_value = 32'(underrun_count);
         AddrLoadErrCnt:   read_value = 32'(load_error_count);
         AddrTimSatCnt:    read_value = 32'(tim_sat_count);
-        default:          read_value = '0;
+        AddrCkptStatus:   read_value = ckpt_status;
+        AddrCkptInject:   read_value = ckpt_inject_q;
+        AddrRecStatus:    read_value = rec_status;
+        AddrRecCeil:      read_value = rec_ceil_q;
+        AddrRecDiv:       read_value = rec_div_q;
+        AddrRecSat:       read_value = rec_sat_q;
+        AddrRecSnap:      read_value = rec_snap_q;
+        AddrRecVerify:    read_value = rec_verify_q;
+        AddrRecRetrain:   read_value = rec_retrain_q;
+        AddrRecLimit:     read_value = rec_limit_q;
+        default: begin
+          if (rec_in_range) begin
+            read_value = 32'(rec_count[rec_index]);
+          end
+        end
       endcase
     end
   end

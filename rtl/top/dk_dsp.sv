@@ -2,6 +2,8 @@
 // dk_dsp.sv : Disko-DSP top level, four pairs
 // ============================================================================
 
+`include "dk_assert.svh"
+
 module dk_dsp
   import dk_pkg::*;
 #(
@@ -85,11 +87,27 @@ module dk_dsp
   exp_evt_t                                                       exp_evt;
   super_status_t                                                  super_status;
   logic          [   NumPairs-1:0][DfeTaps-1:0][DfeFiltWidth-1:0] dfe_taps;
+  logic                                                           full_retrain_set;
+
+  // recovery configuration, events and status
+  rec_cfg_t                                                       rec_cfg;
+  rec_evt_t                                                       rec_evt;
+  rec_status_t                                                    rec_status;
+
+  // checkpoint store commands, events and status
+  ckpt_cmd_t                                                      ckpt_cmd;
+  ckpt_inject_t                                                   ckpt_inject;
+  ckpt_evt_t                                                      ckpt_evt;
+  ckpt_evt_t                                                      ckpt_stat;
+  ckpt_status_t                                                   ckpt_status;
 
   // ==========================================================================
   // Coefficient bus
   // ==========================================================================
 
+  // APB window request and its read data, arbitrated in dk_ckpt
+  cbus_req_t                                                      apb_req;
+  cbus_rsp_t                                                      apb_rsp;
   cbus_req_t                                                      cbus_req;
   cbus_rsp_t     [CbusHolders-1:0]                                cbus_rsp;
 
@@ -105,28 +123,29 @@ module dk_dsp
   dk_thp #(
     .ApBuild(ApBuild)
   ) u_thp (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .ctrl_i        (ctrl),
-    .mode_i        (mode_e'(mode_i)),
-    .tx_valid_i    (tx_valid_i),
-    .tx_ready_o    (tx_ready_o),
-    .tx_idx_i      (tx_idx_i),
-    .ld_valid_i    (ld_valid_i),
-    .ld_ready_o    (ld_ready_o),
-    .ld_pair_i     (ld_pair_i),
-    .ld_tap_i      (ld_tap_i),
-    .ld_coef_i     (ld_coef_i),
-    .ld_last_i     (ld_last_i),
-    .dac_valid_o   (dac_valid_o),
-    .dac_data_o    (dac_data_o),
-    .hist_valid_o  (hist_valid),
-    .hist_code_o   (hist_code),
-    .set_ready_o   (thp_set_ready),
-    .full_retrain_o(full_retrain_o),
-    .evt_o         (tx_evt),
-    .cbus_req_i    (cbus_req),
-    .cbus_rsp_o    (cbus_rsp[CbusIdxThp])
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .ctrl_i             (ctrl),
+    .mode_i             (mode_e'(mode_i)),
+    .tx_valid_i         (tx_valid_i),
+    .tx_ready_o         (tx_ready_o),
+    .tx_idx_i           (tx_idx_i),
+    .ld_valid_i         (ld_valid_i),
+    .ld_ready_o         (ld_ready_o),
+    .ld_pair_i          (ld_pair_i),
+    .ld_tap_i           (ld_tap_i),
+    .ld_coef_i          (ld_coef_i),
+    .ld_last_i          (ld_last_i),
+    .dac_valid_o        (dac_valid_o),
+    .dac_data_o         (dac_data_o),
+    .hist_valid_o       (hist_valid),
+    .hist_code_o        (hist_code),
+    .set_ready_o        (thp_set_ready),
+    .full_retrain_set_i (full_retrain_set),
+    .full_retrain_o     (full_retrain_o),
+    .evt_o              (tx_evt),
+    .cbus_req_i         (cbus_req),
+    .cbus_rsp_o         (cbus_rsp[CbusIdxThp])
   );
 
   // ==========================================================================
@@ -401,8 +420,10 @@ module dk_dsp
     .pready_o      (pready_o),
     .pslverr_o     (pslverr_o),
     .cfg_o         (cfg),
-    .cbus_req_o    (cbus_req),
-    .cbus_rsp_i    (cbus_rsp),
+    .rec_cfg_o     (rec_cfg),
+    .ckpt_inject_o (ckpt_inject),
+    .cbus_req_o    (apb_req),
+    .cbus_rsp_i    (apb_rsp),
     .cond_evt_i    (cond_evt),
     .echo_sat_i    (echo_sat),
     .next_sat_i    (next_sat),
@@ -414,11 +435,15 @@ module dk_dsp
     .dfe_sat_i     (dfe_sat),
     .exp_evt_i     (exp_evt),
     .super_status_i(super_status),
+    .ckpt_stat_i   (ckpt_stat),
+    .rec_evt_i     (rec_evt),
     .thp_ready_i   (thp_set_ready),
     .full_retrain_i(full_retrain_o),
     .mse_i         (mse),
     .margin_i      (margin),
     .phase_i       (phase_o),
+    .ckpt_status_i (ckpt_status),
+    .rec_status_i  (rec_status),
     .irq_o         (irq_o)
   );
 
@@ -429,31 +454,78 @@ module dk_dsp
   dk_super #(
     .ApBuild(ApBuild)
   ) u_super (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_n),
-    .ctrl_i    (ctrl),
-    .mode_i    (mode_e'(mode_i)),
-    .cfg_i     (cfg),
-    .mse_i     (mse),
-    .dfe_taps_i(dfe_taps),
-    .adapt_o   (adapt),
-    .ex_valid_o(ex_valid_o),
-    .ex_ready_i(ex_ready_i),
-    .ex_pair_o (ex_pair_o),
-    .ex_tap_o  (ex_tap_o),
-    .ex_coef_o (ex_coef_o),
-    .ex_last_o (ex_last_o),
-    .evt_o     (exp_evt),
-    .status_o  (super_status)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .ctrl_i             (ctrl),
+    .mode_i             (mode_e'(mode_i)),
+    .cfg_i              (cfg),
+    .mse_i              (mse),
+    .dfe_taps_i         (dfe_taps),
+    .adapt_o            (adapt),
+    .ex_valid_o         (ex_valid_o),
+    .ex_ready_i         (ex_ready_i),
+    .ex_pair_o          (ex_pair_o),
+    .ex_tap_o           (ex_tap_o),
+    .ex_coef_o          (ex_coef_o),
+    .ex_last_o          (ex_last_o),
+    .evt_o              (exp_evt),
+    .status_o           (super_status),
+    .rec_cfg_i          (rec_cfg),
+    .slc_valid_i        (slc_valid),
+    .slc_flags_i        (slc_flags),
+    .cond_evt_i         (cond_evt),
+    .echo_sat_i         (echo_sat),
+    .next_sat_i         (next_sat),
+    .ffe_sat_i          (ffe_sat),
+    .dfe_sat_i          (dfe_sat),
+    .tim_sat_i          (tim_sat_evt),
+    .tloss_i            (tloss_evt),
+    .fr_ack_i           (fr_ack_i),
+    .ckpt_evt_i         (ckpt_evt),
+    .ckpt_status_i      (ckpt_status),
+    .ckpt_cmd_o         (ckpt_cmd),
+    .fr_req_o           (fr_req_o),
+    .full_retrain_set_o (full_retrain_set),
+    .rec_evt_o          (rec_evt),
+    .rec_status_o       (rec_status)
   );
 
   // ==========================================================================
-  // Outputs of units not built yet
+  // Checkpoint store and bus arbiter
   // ==========================================================================
 
-  assign fr_req_o = 1'b0;
+  dk_ckpt #(
+    .ApBuild(ApBuild)
+  ) u_ckpt (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .ctrl_i    (ctrl),
+    .apb_req_i (apb_req),
+    .apb_rsp_o (apb_rsp),
+    .cbus_req_o(cbus_req),
+    .cbus_rsp_i(cbus_rsp),
+    .cmd_i     (ckpt_cmd),
+    .inject_i  (ckpt_inject),
+    .evt_o     (ckpt_evt),
+    .stat_o    (ckpt_stat),
+    .status_o  (ckpt_status)
+  );
 
-  logic unused_inputs;
-  assign unused_inputs = fr_ack_i;
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [CbusHolders-1:0] cbus_hits;
+
+  always_comb begin
+    for (int h = 0; h < CbusHolders; h++) begin
+      cbus_hits[h] = cbus_rsp[h].hit;
+    end
+  end
+
+  // The assertion macros sample the reset as data in disable iff.
+  /* verilator lint_off SYNCASYNCNET */
+  `DK_ASSERT(a_one_hit, $onehot0(cbus_hits), clk_i, rst_n)
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
