@@ -16,6 +16,8 @@ module dk_sched
   input  cfg_t                                      cfg_i,
   input  logic   [      NumPairs-1:0][MseWidth-1:0] mse_i,
   input  logic                                      export_busy_i,
+  input  logic                                      freeze_i,
+  input  logic                                      readapt_i,
   output adapt_t                                    adapt_o,
   output phase_e                                    phase_o,
   output logic   [AdaptStepWidth-1:0]               ffe_shift_o,
@@ -286,6 +288,21 @@ module dk_sched
         default: ;
       endcase
     end
+
+    // recovery overrides
+    if (freeze_i) begin
+      agc_run  = 1'b0;
+      dc_run   = 1'b0;
+      blw_run  = 1'b0;
+      tim_run  = 1'b0;
+      canc_run = 1'b0;
+      ffe_run  = 1'b0;
+      dfe_run  = 1'b0;
+    end
+    if (readapt_i) begin
+      canc_step = cfg_i.canc_t_shift;
+      ffe_step  = cfg_i.ffe_start;
+    end
   end
 
   always_comb begin
@@ -333,8 +350,11 @@ module dk_sched
   `DK_ASSERT(a_init_single_cycle, adapt_o.ffe_init |=> !adapt_o.ffe_init, clk_i, rst_ni)
   `DK_ASSERT(
       a_no_holds_unscheduled,
-      !cfg_i.sched_en |-> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),
+      !cfg_i.sched_en && !freeze_i |-> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),
       clk_i, rst_ni)
+  `DK_ASSERT(a_frozen, freeze_i |-> adapt_o.agc_hold && adapt_o.dc_hold && adapt_o.blw_hold
+             && adapt_o.tim_hold && !(adapt_o.echo_en || adapt_o.next_en || adapt_o.ffe_en
+             || adapt_o.dfe_upd), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_adapt_known, adapt_o, clk_i, rst_ni)
 
 endmodule

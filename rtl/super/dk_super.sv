@@ -19,8 +19,28 @@ module dk_super
   input logic [NumPairs-1:0][MseWidth-1:0]                   mse_i,
   input logic [NumPairs-1:0][ DfeTaps-1:0][DfeFiltWidth-1:0] dfe_taps_i,
 
+  // recovery inputs
+  input rec_cfg_t                           rec_cfg_i,
+  input logic      [NumPairs-1:0]           slc_valid_i,
+  input flags_t    [NumPairs-1:0]           slc_flags_i,
+  input cond_evt_t [NumPairs-1:0]           cond_evt_i,
+  input logic      [NumPairs-1:0]           echo_sat_i,
+  input logic      [NumPairs-1:0]           next_sat_i,
+  input logic      [NumPairs-1:0]           ffe_sat_i,
+  input logic      [NumPairs-1:0]           dfe_sat_i,
+  input logic                               tim_sat_i,
+  input logic      [NumPairs-1:0]           tloss_i,
+  input logic                               fr_ack_i,
+  input ckpt_evt_t                          ckpt_evt_i,
+  input ckpt_status_t                       ckpt_status_i,
+
   // controls to every pair
   output adapt_t adapt_o,
+
+  // checkpoint commands and retrain requests
+  output ckpt_cmd_t ckpt_cmd_o,
+  output logic      fr_req_o,
+  output logic      full_retrain_set_o,
 
   // export stream
   output logic                    ex_valid_o,
@@ -32,13 +52,17 @@ module dk_super
 
   // events and status
   output exp_evt_t      evt_o,
-  output super_status_t status_o
+  output super_status_t status_o,
+  output rec_evt_t      rec_evt_o,
+  output rec_status_t   rec_status_o
 );
 
   phase_e                      phase;
   logic   [AdaptStepWidth-1:0] ffe_shift;
   logic                        export_start;
   logic                        export_active;
+  logic                        freeze;
+  logic                        readapt;
 
   // ==========================================================================
   // Training schedule
@@ -54,11 +78,62 @@ module dk_super
     .cfg_i         (cfg_i),
     .mse_i         (mse_i),
     .export_busy_i (export_active),
+    .freeze_i      (freeze),
+    .readapt_i     (readapt),
     .adapt_o       (adapt_o),
     .phase_o       (phase),
     .ffe_shift_o   (ffe_shift),
     .export_start_o(export_start)
   );
+
+  // ==========================================================================
+  // Recovery
+  // ==========================================================================
+
+  logic [NumPairs-1:0] sat;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      sat[p] = cond_evt_i[p].sat || echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p]
+            || dfe_sat_i[p];
+    end
+  end
+
+  dk_recov #(
+    .ApBuild(ApBuild)
+  ) u_recov (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ctrl_i            (ctrl_i),
+    .mode_i            (mode_i),
+    .phase_i           (phase),
+    .rec_cfg_i         (rec_cfg_i),
+    .mse_i             (mse_i),
+    .slc_valid_i       (slc_valid_i),
+    .slc_flags_i       (slc_flags_i),
+    .sat_i             (sat),
+    .tim_sat_i         (tim_sat_i),
+    .tloss_i           (tloss_i),
+    .fr_ack_i          (fr_ack_i),
+    .ckpt_evt_i        (ckpt_evt_i),
+    .ckpt_status_i     (ckpt_status_i),
+    .ckpt_cmd_o        (ckpt_cmd_o),
+    .fr_req_o          (fr_req_o),
+    .full_retrain_set_o(full_retrain_set_o),
+    .freeze_o          (freeze),
+    .readapt_o         (readapt),
+    .evt_o             (rec_evt_o),
+    .status_o          (rec_status_o)
+  );
+
+  logic unused_cond;
+  always_comb begin
+    unused_cond = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      unused_cond ^= ^{cond_evt_i[p].adc_missing, cond_evt_i[p].adc_offstrobe,
+                       cond_evt_i[p].clip, cond_evt_i[p].impulse};
+    end
+  end
 
   // ==========================================================================
   // Export engine
@@ -94,5 +169,9 @@ module dk_super
 
   `DK_ASSERT_KNOWN(a_status_known, status_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_rec_evt_known, rec_evt_o, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_rec_status_known, rec_status_o, clk_i, rst_ni)
+  `DK_ASSERT(a_rollback_frozen, freeze |-> !(adapt_o.echo_en || adapt_o.next_en
+             || adapt_o.ffe_en || adapt_o.dfe_upd), clk_i, rst_ni)
 
 endmodule

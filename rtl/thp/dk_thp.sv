@@ -17,6 +17,7 @@ module dk_thp
   /* verilator lint_on SYNCASYNCNET */
   input  ctrl_t                                     ctrl_i,
   input  mode_e                                     mode_i,
+  input  logic                                      full_retrain_set_i,
 
   // PCS transmit
   input  logic                                      tx_valid_i,
@@ -86,7 +87,7 @@ module dk_thp
       if (entry) begin
         entry_ready_q <= ready;
       end
-      if (entry && !(&ready)) begin
+      if ((entry && !(&ready)) || full_retrain_set_i) begin
         full_retrain_q <= 1'b1;
       end else if (strobe && (mode_i == ModeOff || mode_i == ModeQuiet)) begin
         full_retrain_q <= 1'b0;

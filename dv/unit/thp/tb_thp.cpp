@@ -179,6 +179,8 @@ class DesignPort {
     top_->rst_ni = in.rst_n;
     top_->ctrl_i = ctrl;
     top_->mode_i = uint8_t(in.mode_i);
+    // the supervisor's set is exercised by the top-level recovery tests
+    top_->full_retrain_set_i = 0;
     top_->tx_valid_i = in.tx_valid;
     for (int p = 0; p < 4; ++p)
       for (int l = 0; l < kLanes; ++l) set_bits(top_->tx_idx_i, (p * kLanes + l) * 4, 4, in.idx[p][l]);
