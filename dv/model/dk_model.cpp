@@ -44,7 +44,7 @@ double Model::mse(int pair) const {
 // Reset
 // ============================================================================
 
-Model::State::State(bool ap) : ap_build(ap) {
+Model::State::State(bool ap) : ap_build(ap), ckpt(ap) {
   lanes     = ap ? 1 : 2;
   echo_taps = ap ? 128 : 256;
   next_taps = ap ? 32 : 64;
@@ -138,14 +138,15 @@ void Model::State::reset() {
   apb_read_issued = false;
   apb_read_return = 0;
 
-  bus_write_valid = false;
-  bus_write_cycle = 0;
-  bus_write_addr  = 0;
-  bus_write_data  = 0;
-  bus_read_valid  = false;
-  bus_read_sample = 0;
-  bus_read_addr   = 0;
-  bus_read_data   = 0;
+  apb_request  = BusOp();
+  bus_now      = BusOp();
+  bus_land     = BusOp();
+  bus_sampling = BusOp();
+  bus_answer   = BusOp();
+
+  ckpt.reset();
+  ckpt_inject = 0;
+  ckpt_stat   = 0;
 
   dac_valid = false;
   std::memset(dac_data, 0, sizeof(dac_data));
@@ -158,6 +159,7 @@ void Model::State::reset() {
   pslverr = false;
 
   std::memset(&events, 0, sizeof(events));
+  recov_reset();
   super_reset();
 }
 
@@ -184,6 +186,7 @@ PortsOut Model::State::outputs() const {
   out.ex_tap       = uint8_t(super.ex_index % 48 + 1);
   out.ex_coef      = super.ex_coef;
   out.ex_last      = super.ex_index == kExportWords - 1;
+  out.fr_req       = recov.fr_req;
   out.full_retrain = full_retrain;
   out.irq          = irq;
   out.prdata       = prdata;
@@ -213,11 +216,13 @@ void Model::State::step(const PortsIn& in) {
   }
   tx_events = TxEvents();
   super_begin(in);
+  recov_begin();
 
   // Reads use the state at the start of the cycle. Writes then land in this
   // order: loop updates, history, load stream, bus write, register write.
   bus_sample();
   const bool apb_apply = apb_cycle(in);
+  bus_request(strobe);
 
   // pipelines
   receive_stages(in);
@@ -238,7 +243,8 @@ void Model::State::step(const PortsIn& in) {
     }
   }
 
-  // end of cycle: schedule, bus write, commit, register write, counters
+  // end of cycle: recovery, schedule, bus write, commit, register write, counters
+  recov_end(in, strobe);
   super_end(in, strobe);
   bus_apply();
   if (strobe && commit_pending) commit_strobe();
@@ -316,8 +322,8 @@ void Model::State::flush_clear() {
 bool Model::State::set_ready(int pair) const {
   const uint64_t all = (uint64_t(1) << 48) - 1;
   const uint32_t base = uint32_t(pair) * 0x400u + 0x200u;
-  const bool bus_change = bus_write_valid && bus_write_cycle == cycle &&
-                          bus_write_addr >= base + 1 && bus_write_addr <= base + 48;
+  const bool bus_change = bus_land.valid && bus_land.write &&
+                          bus_land.addr >= base + 1 && bus_land.addr <= base + 48;
   return !bus_change && shadow_valid[pair] == all && cycle >= last_change[pair] + kReadyDelay;
 }
 

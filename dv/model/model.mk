@@ -9,11 +9,14 @@ MODEL_SRCS := $(MODEL_DIR)/dk_model.cpp \
               $(MODEL_DIR)/model_adapt.cpp \
               $(MODEL_DIR)/model_regs.cpp \
               $(MODEL_DIR)/model_super.cpp \
-              $(MODEL_DIR)/thp_model.cpp
+              $(MODEL_DIR)/model_recov.cpp \
+              $(MODEL_DIR)/thp_model.cpp \
+              $(MODEL_DIR)/../unit/ckpt/ckpt_unit_model.cpp
 
 MODEL_HDRS := $(MODEL_DIR)/dk_model.h \
               $(MODEL_DIR)/model_state.h \
-              $(MODEL_DIR)/thp_model.h
+              $(MODEL_DIR)/thp_model.h \
+              $(MODEL_DIR)/../unit/ckpt/ckpt_unit_model.h
 
 # ============================================================================
 # Hand-computed checks of the model alone

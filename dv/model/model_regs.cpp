@@ -105,20 +105,68 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
 }
 
 void Model::State::bus_sample() {
-  if (bus_read_valid && bus_read_sample == cycle) bus_read_data = bus_read(bus_read_addr);
+  if (bus_sampling.valid && !bus_sampling.write) bus_sampling.data = bus_read(bus_sampling.addr);
+}
+
+// The APB window passes first in its own cycle, then dk_ckpt grants the
+// rollback or the snapshot.
+void Model::State::bus_request(bool strobe) {
+  BusOp apb = apb_request;
+  if (!apb.valid && strobe && commit_pending && coef_armed) {
+    apb.valid = true;
+    apb.write = true;
+    apb.addr  = coef_addr & 0x1FFF;
+    apb.data  = coef_wdata;
+  }
+
+  CkptIn ci;
+  ci.rst_n     = true;
+  ci.strobe    = strobe;
+  ci.flush     = flush_now;
+  ci.rate      = rate;
+  ci.mode      = mode;
+  ci.apb.valid = apb.valid;
+  ci.apb.write = apb.write;
+  ci.apb.addr  = uint16_t(apb.addr);
+  ci.apb.wdata = apb.data;
+  if (bus_answer.valid && !bus_answer.write) {
+    ci.rsp[0].hit   = bus_mapped(bus_answer.addr);
+    ci.rsp[0].rdata = bus_answer.data;
+  }
+  ci.cmd               = recov.cmd;
+  ci.inject.en         = ckpt_inject & 1u;
+  ci.inject.double_bit = (ckpt_inject >> 1) & 1u;
+  ci.inject.bit_a      = int((ckpt_inject >> 2) & 0x3F);
+  ci.inject.bit_b      = int((ckpt_inject >> 8) & 0x3F);
+  ci.inject.index      = int((ckpt_inject >> 16) & 0x7FF);
+
+  const CkptOut out = ckpt.outputs(ci);
+  bus_now.valid = out.req.valid;
+  bus_now.write = out.req.write;
+  bus_now.apb   = apb.valid;
+  bus_now.addr  = out.req.addr & 0x1FFF;
+  bus_now.data  = out.req.wdata;
+  recov.ckpt_now = out.evt;
+  ckpt_stat      = out.stat;
+  ckpt.clock(ci);
 }
 
 // Write lands at the end of the cycle after its request, after every loop
 // update of that cycle, so the bus write wins.
 void Model::State::bus_apply() {
-  if (bus_write_valid && bus_write_cycle == cycle) {
-    bus_write(bus_write_addr, bus_write_data);
-    bus_write_valid = false;
+  if (bus_land.valid && bus_land.write) bus_write(bus_land.addr, bus_land.data);
+  if (bus_answer.valid && !bus_answer.write && bus_answer.apb) coef_rdata = bus_answer.data;
+
+  bus_answer   = bus_sampling;
+  bus_sampling = BusOp();
+  bus_land     = BusOp();
+  if (bus_now.valid && bus_now.write) {
+    bus_land = bus_now;
+  } else if (bus_now.valid) {
+    bus_sampling = bus_now;
   }
-  if (bus_read_valid && bus_read_sample + 1 == cycle) {
-    coef_rdata     = bus_read_data;
-    bus_read_valid = false;
-  }
+  bus_now     = BusOp();
+  apb_request = BusOp();
 }
 
 // ============================================================================
@@ -139,9 +187,9 @@ bool Model::State::reg_mapped(uint32_t offset) const {
   if (offset <= kRegFfeStep) return true;
   if (offset >= kRegCoefAddr && offset <= kRegFfeStepLive) return true;
   if (offset >= kRegUnderrunCnt && offset <= kRegTimSatCnt) return true;
-  if (offset >= kRegSchedHold && offset <= kRegExportLimCnt) return true;
+  if (offset >= kRegSchedHold && offset <= kRegRecCntLast) return true;
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
-    return ((offset - kRegPairBase) % kRegPairStride) <= 0x30;
+    return ((offset - kRegPairBase) % kRegPairStride) <= kRegPairMseRef;
   }
   return false;
 }
@@ -157,13 +205,15 @@ bool Model::State::reg_read_only(uint32_t offset) const {
     case kRegCancStepLive:
     case kRegFfeStepLive:
     case kRegSuperStatus:
+    case kRegCkptStatus:
+    case kRegRecStatus:
       return true;
     default:
       break;
   }
   if (offset >= kRegPairBase) {
     const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
-    return local >= 0x24 && local <= 0x2C;
+    return (local >= 0x24 && local <= 0x2C) || local == kRegPairMseRef;
   }
   return false;
 }
@@ -208,8 +258,19 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     case kRegExportDwell:  return export_dwell;
     case kRegSuperStatus:  return super_status();
     case kRegExportLimCnt: return export_limit_cnt;
+    case kRegCkptStatus:   return ckpt_status();
+    case kRegCkptInject:   return ckpt_inject;
+    case kRegRecStatus:    return rec_status();
+    case kRegRecCeil:      return rec_ceil;
+    case kRegRecDiv:       return rec_div;
+    case kRegRecSat:       return rec_sat;
+    case kRegRecSnap:      return rec_snap;
+    case kRegRecVerify:    return rec_verify;
+    case kRegRecRetrain:   return rec_retrain;
+    case kRegRecLimit:     return rec_limit;
     default:               break;
   }
+  if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) return rec_cnt[(offset - kRegRecCntFirst) / 4];
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
     const int      pair  = int((offset - kRegPairBase) / kRegPairStride);
     const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
@@ -218,6 +279,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     if (local == 0x28) return snr_margin(pair);
     if (local == 0x2C) return phase_word(pair);
     if (local == 0x30) return pair_cnt[pair][kCntSatDfe];
+    if (local == kRegPairMseRef) return recov.ref_valid ? recov.ref[pair] : 0;
   }
   return 0;
 }
@@ -256,7 +318,25 @@ void Model::State::reg_write(uint32_t offset, uint32_t wdata, uint8_t strb) {
     case kRegExportMse:   export_mse   = merge(export_mse, wdata, strb, kMaskMseTarget);  return;
     case kRegExportDwell: export_dwell = merge(export_dwell, wdata, strb, 0x0000FFFFu);   return;
     case kRegExportLimCnt: if (strobe0) export_limit_cnt = 0; return;
+    case kRegCkptInject:  ckpt_inject = merge(ckpt_inject, wdata, strb, kMaskCkptInject); return;
+    case kRegRecCeil: {
+      // the ceiling is limited on write
+      uint32_t value = merge(rec_ceil, wdata, strb, kMaskRecCeil);
+      if ((value & 0x1FFF) > kMseCeilMax) value = (value & ~0x1FFFu) | kMseCeilMax;
+      rec_ceil = value;
+      return;
+    }
+    case kRegRecDiv:      rec_div     = merge(rec_div, wdata, strb, 0xFFFFFFFFu);     return;
+    case kRegRecSat:      rec_sat     = merge(rec_sat, wdata, strb, 0xFFFFFFFFu);     return;
+    case kRegRecSnap:     rec_snap    = merge(rec_snap, wdata, strb, 0xFFFFFFFFu);    return;
+    case kRegRecVerify:   rec_verify  = merge(rec_verify, wdata, strb, 0xFFFFFFFFu);  return;
+    case kRegRecRetrain:  rec_retrain = merge(rec_retrain, wdata, strb, 0xFFFFFFFFu); return;
+    case kRegRecLimit:    rec_limit   = merge(rec_limit, wdata, strb, kMaskRecLimit); return;
     default: break;
+  }
+  if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) {
+    if (strobe0) rec_cnt[(offset - kRegRecCntFirst) / 4] = 0;
+    return;
   }
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
     const int      pair  = int((offset - kRegPairBase) / kRegPairStride);
@@ -328,10 +408,11 @@ bool Model::State::apb_cycle(const PortsIn& in) {
 
   if (read_cmd && addr_ok) {
     if (in.penable) {
-      bus_read_valid  = true;
-      bus_read_sample = cycle + 1;
-      bus_read_addr   = coef_addr & 0x1FFF;
-      apb_read_issued = true;
+      apb_request.valid = true;
+      apb_request.write = false;
+      apb_request.apb   = true;
+      apb_request.addr  = coef_addr & 0x1FFF;
+      apb_read_issued   = true;
       apb_read_return = cycle + 2;
       if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
     }
@@ -355,12 +436,9 @@ void Model::State::commit_strobe() {
   tim_step_live  = tim_step;
   canc_step_live = canc_step;
   ffe_step_live  = ffe_step;
+  // the write itself went to the bus in bus_request
   if (coef_armed) {
-    bus_write_valid = true;
-    bus_write_cycle = cycle + 1;
-    bus_write_addr  = coef_addr & 0x1FFF;
-    bus_write_data  = coef_wdata;
-    coef_armed      = false;
+    coef_armed = false;
     if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
   }
   commit_pending = false;
@@ -395,6 +473,37 @@ void Model::State::count_events() {
   }
   if (events.export_done)  status |= kIrqExportDone;
   if (events.export_abort) status |= kIrqExportAbort;
+
+  // checkpoint store, one cycle after the supervisor saw the event
+  static const struct { uint8_t event; int counter; uint32_t irq; } kCkptStats[] = {
+    {kEvtRbCorrected,     kCntEccCorr,     kIrqEccCorrected},
+    {kEvtRbUncorrectable, kCntEccUncorr,   kIrqEccUncorr},
+    {kEvtSnapDone,        kCntSnapDone,    0},
+    {kEvtSnapAbandon,     kCntSnapAbandon, kIrqSnapAbandon},
+  };
+  static const struct { uint8_t event; int counter; uint32_t irq; } kRecStats[] = {
+    {kRecEvtPromoted,    kCntSnapPromote, kIrqPromoted},
+    {kRecEvtRollback,    kCntRollback,    kIrqRollback},
+    {kRecEvtFastRetrain, kCntFastRetrain, kIrqFastRetrain},
+    {kRecEvtFullRetrain, kCntFullRetrain, kIrqFullRetrain},
+    {kRecEvtAckIgnored,  kCntAckIgnored,  kIrqAckIgnored},
+  };
+  if (ckpt_stat != 0) {
+    for (const auto& s : kCkptStats) {
+      if (ckpt_stat & s.event) {
+        rec_cnt[s.counter] = count_up(rec_cnt[s.counter]);
+        status |= s.irq;
+      }
+    }
+  }
+  if (recov.evt != 0) {
+    for (const auto& s : kRecStats) {
+      if (recov.evt & s.event) {
+        rec_cnt[s.counter] = count_up(rec_cnt[s.counter]);
+        status |= s.irq;
+      }
+    }
+  }
   irq_status |= status;
 }
 

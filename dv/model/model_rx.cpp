@@ -296,6 +296,7 @@ void Model::State::stage_report(RxVector& v) {
       mse_acc[p] = uint32_t(acc);
     }
 
+    if (v.flagged[p]) recov.rx_flag |= bit;
     if (v.missing[p] && v.mode != kModeOff) events.pair[kCntAdcMiss] |= bit;
     if (v.clip[p])          events.pair[kCntClip]    |= bit;
     if (v.impulse_event[p]) events.pair[kCntImpulse] |= bit;

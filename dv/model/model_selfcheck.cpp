@@ -9,6 +9,7 @@
 #include <random>
 #include <vector>
 
+#include "../unit/ckpt/ckpt_unit_model.h"
 #include "dk_model.h"
 
 namespace {
@@ -392,6 +393,572 @@ void check_train_convergence(uint32_t adapt, bool ffe_check, bool echo_check) {
   }
 }
 
+
+// ============================================================================
+// SECDED code: check bits and decode outcomes worked out by hand. Data bit i
+// sits at q(i) (3, 5, 6, 7, 9, ...), so d[0] feeds c[32] and c[33], d[4]
+// (q = 9) feeds c[32] and c[35], d[31] (q = 38) feeds c[33], c[34] and c[37].
+// For all ones, positions 3..38 without 4, 8, 16, 32 give odd counts only on
+// bits 3 and 4 of q, so c[35] and c[36] are set.
+// ============================================================================
+
+void expect_word(const char* what, uint64_t got, uint64_t want) {
+  if (got != want) {
+    std::printf("FAIL %s: 0x%010llx, expected 0x%010llx\n", what, static_cast<unsigned long long>(got),
+                static_cast<unsigned long long>(want));
+    ++failures;
+  }
+}
+
+void check_secded() {
+  expect_word("secded 0x00000000", dk::secded_encode(0x00000000u), 0x0000000000ull);
+  expect_word("secded 0x00000001", dk::secded_encode(0x00000001u), 0x4300000001ull);
+  expect_word("secded 0x00000010", dk::secded_encode(0x00000010u), 0x4900000010ull);
+  expect_word("secded 0x80000000", dk::secded_encode(0x80000000u), 0x2680000000ull);
+  expect_word("secded 0xFFFFFFFF", dk::secded_encode(0xFFFFFFFFu), 0x18FFFFFFFFull);
+
+  struct Case {
+    uint64_t     word;
+    dk::Secded   outcome;
+    uint32_t     data;
+    const char*  what;
+  };
+  const uint64_t one = 0x4300000001ull;
+  const Case cases[] = {
+      {one,                                   dk::Secded::kClean,         0x00000001u, "clean"},
+      {one ^ 0x1ull,                          dk::Secded::kCorrected,     0x00000001u, "d[0] flipped"},
+      {one ^ (1ull << 38),                    dk::Secded::kCorrected,     0x00000001u, "c[38] flipped"},
+      {one ^ (1ull << 34),                    dk::Secded::kCorrected,     0x00000001u, "c[34] flipped"},
+      {one ^ (1ull << 20),                    dk::Secded::kCorrected,     0x00000001u, "d[20] flipped"},
+      {one ^ 0x3ull,                          dk::Secded::kUncorrectable, 0x00000001u, "two bits"},
+      // three flips, syndrome 40 = 0b101000 is no position
+      {one ^ (1ull << 35) ^ (1ull << 37) ^ (1ull << 38), dk::Secded::kUncorrectable, 0x00000001u, "syndrome 40"},
+      // three check bits give syndrome 7 = q(3), taken as d[3]
+      {one ^ (7ull << 32),                    dk::Secded::kCorrected,     0x00000009u, "syndrome 7"},
+  };
+  for (const Case& c : cases) {
+    const dk::SecdedResult r = dk::secded_decode(c.word);
+    if (r.outcome != c.outcome || (c.outcome != dk::Secded::kUncorrectable && r.data != c.data)) {
+      std::printf("FAIL secded decode %s: outcome %d data 0x%08x\n", c.what, int(r.outcome), r.data);
+      ++failures;
+    }
+  }
+}
+
+// ============================================================================
+// Recovery registers: reset values, field masks and the MSE_CEIL limit
+// ============================================================================
+
+constexpr uint32_t kIrqStatus     = 0x050;
+constexpr uint32_t kIrqEnable     = 0x054;
+constexpr uint32_t kSchedHold     = 0x070;
+constexpr uint32_t kCkptStatus    = 0x08C;
+constexpr uint32_t kCkptInject    = 0x090;
+constexpr uint32_t kRecStatus     = 0x094;
+constexpr uint32_t kRecCeil       = 0x098;
+constexpr uint32_t kRecDiv        = 0x09C;
+constexpr uint32_t kRecSnap       = 0x0A4;
+constexpr uint32_t kRecVerify     = 0x0A8;
+constexpr uint32_t kRecRetrain    = 0x0AC;
+constexpr uint32_t kRecLimit      = 0x0B0;
+constexpr uint32_t kEccCorrCnt    = 0x0B4;
+constexpr uint32_t kEccUncorrCnt  = 0x0B8;
+constexpr uint32_t kSnapDoneCnt   = 0x0BC;
+constexpr uint32_t kSnapAbandCnt  = 0x0C0;
+constexpr uint32_t kSnapPromCnt   = 0x0C4;
+constexpr uint32_t kRollbackCnt   = 0x0C8;
+constexpr uint32_t kFastCnt       = 0x0CC;
+constexpr uint32_t kFullCnt       = 0x0D0;
+constexpr uint32_t kAckIgnCnt     = 0x0D4;
+constexpr uint32_t kRecEnable     = 1u << 9;
+
+void expect_reg(const char* what, uint32_t got, uint32_t want) {
+  if (got != want) {
+    std::printf("FAIL %s: 0x%08x, expected 0x%08x\n", what, got, want);
+    ++failures;
+  }
+}
+
+// a complete all-zero precoder set in cycles 0 .. 191, ready from cycle 255,
+// so that the DATA entry raises no full_retrain_o of its own
+void load_zero_set(PortsIn& in, int64_t cycle) {
+  if (cycle >= 192) return;
+  in.ld_valid = true;
+  in.ld_pair  = uint8_t(cycle / 48);
+  in.ld_tap   = uint8_t(cycle % 48 + 1);
+  in.ld_coef  = 0;
+  in.ld_last  = cycle == 191;
+}
+
+void check_recovery_registers() {
+  Driver d(0);
+  const struct { uint32_t addr; uint32_t reset; uint32_t all_ones; } regs[] = {
+      {kCkptStatus,  0x00000000u, 0x00000000u},
+      {kCkptInject,  0x00000000u, 0x07FF3FFFu},
+      {kRecStatus,   0x00000000u, 0x00000000u},
+      {kRecCeil,     0x000011ECu, 0x000711ECu},
+      {kRecDiv,      0x20000100u, 0xFFFFFFFFu},
+      {0x0A0,        0x00400400u, 0xFFFFFFFFu},
+      {kRecSnap,     0x10000400u, 0xFFFFFFFFu},
+      {kRecVerify,   0x40000800u, 0xFFFFFFFFu},
+      {kRecRetrain,  0x40001000u, 0xFFFFFFFFu},
+      {kRecLimit,    0x00802000u, 0x00FFFFFFu},
+      {0x134,        0x00000000u, 0x00000000u},
+  };
+  for (const auto& r : regs) expect_reg("recovery register reset", d.access(false, r.addr, 0), r.reset);
+  for (uint32_t addr = kEccCorrCnt; addr <= kAckIgnCnt; addr += 4) {
+    expect_reg("recovery counter reset", d.access(false, addr, 0), 0);
+  }
+  for (const auto& r : regs) {
+    if (r.all_ones == 0) continue;
+    d.access(true, r.addr, 0xFFFFFFFFu);
+    expect_reg("recovery register mask", d.access(false, r.addr, 0), r.all_ones);
+  }
+
+  // ceiling above 4588 stores 4588, also when only its high byte is written
+  d.access(true, kRecCeil, 0x00001000u);
+  expect_reg("MSE_CEIL 4096", d.access(false, kRecCeil, 0), 0x00001000u);
+  d.access(true, kRecCeil, 0x000011EDu);
+  expect_reg("MSE_CEIL 4589", d.access(false, kRecCeil, 0), 0x000011ECu);
+  d.access(true, kRecCeil, 0x00000010u);
+  d.step([](PortsIn& in) {
+    in.psel = true; in.pwrite = true; in.paddr = kRecCeil; in.pwdata = 0x00031F00u; in.pstrb = 0x2;
+  });
+  d.step([](PortsIn& in) {
+    in.psel = true; in.penable = true; in.pwrite = true; in.paddr = kRecCeil; in.pwdata = 0x00031F00u;
+    in.pstrb = 0x2;
+  });
+  expect_reg("MSE_CEIL byte 1", d.access(false, kRecCeil, 0), 0x000011ECu);
+
+  // ADAPT_CTRL gains REC_EN, the new interrupt bits are writable and W1C
+  d.access(true, kAdaptCtrl, 0xFFFFFFFFu);
+  expect_reg("ADAPT_CTRL mask", d.access(false, kAdaptCtrl, 0), 0x0000030Fu);
+  d.access(true, kIrqEnable, 0xFFFFFFFFu);
+  expect_reg("IRQ_ENABLE mask", d.access(false, kIrqEnable, 0), 0x0003FFFFu);
+}
+
+// ============================================================================
+// Recovery by failure, 10G full build, every input flagged (adc_valid low):
+// HOLDOFF 2, FLAG_LIMIT 5, ACK_TIMEOUT 4, READAPT 3. DATA is sampled first at
+// S. HOLD at the end of S, DTRK at the end of S + 2, WATCH at the end of
+// S + 3 = E. The flagged counts reach 6 > 5 at E + 6, so fr_req_o is high
+// from E + 7. An acknowledge at A = E + 10 lowers it from A + 1 and READAPT
+// starts at the end of A; a second one at A + 1 is ignored. READAPT ends at
+// A + 3 with every MSE at 0, WATCH fails again at A + 4 (the flagged counts
+// never cleared), fr_req_o is high from A + 5 and times out at A + 8, so
+// full_retrain_o is high from A + 9 until the strobe Q that samples QUIET.
+// ============================================================================
+
+void check_recovery_failure() {
+  Driver d(0);
+  int  mode = 0;
+  int64_t ack_first = -1;
+  std::vector<std::pair<bool, bool>> seen;   // fr_req_o, full_retrain_o per cycle
+  std::vector<bool> irq_seen;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    in.mode      = uint8_t(mode);
+    in.adc_valid = 0;
+    load_zero_set(in, d.cycle());
+    in.fr_ack    = ack_first >= 0 && (d.cycle() == ack_first || d.cycle() == ack_first + 1);
+    if (int64_t(seen.size()) <= d.cycle()) {
+      seen.resize(d.cycle() + 1);
+      irq_seen.resize(d.cycle() + 1);
+    }
+    seen[d.cycle()]     = {out.fr_req, out.full_retrain};
+    irq_seen[d.cycle()] = out.irq;
+  };
+
+  d.access(true, kSchedHold, 0x08000002u);
+  d.access(true, kRecLimit, 0x00800005u);
+  d.access(true, kRecRetrain, 0x00030004u);
+  d.access(true, kIrqEnable, 1u << 15);
+  d.access(true, kAdaptCtrl, kRecEnable);
+  d.idle_until(300);
+
+  mode = 3;
+  const int64_t s = d.cycle();
+  const int64_t e = s + 3;
+  const int64_t a = e + 10;
+  ack_first = a;
+  const int64_t q = a + 20;
+  d.idle_until(q);
+  mode = 1;
+  d.idle_until(q + 4);
+
+  auto level = [&](int64_t cycle, bool fr, bool full, const char* what) {
+    if (seen[cycle].first != fr || seen[cycle].second != full) {
+      std::printf("FAIL recovery failure %s, cycle S + %lld: fr_req %d full_retrain %d, expected %d %d\n", what,
+                  static_cast<long long>(cycle - s), int(seen[cycle].first), int(seen[cycle].second), int(fr),
+                  int(full));
+      ++failures;
+    }
+  };
+  for (int64_t c = s; c <= e + 6; ++c) level(c, false, false, "before the failure");
+  for (int64_t c = e + 7; c <= a; ++c) level(c, true, false, "first request");
+  for (int64_t c = a + 1; c <= a + 4; ++c) level(c, false, false, "READAPT");
+  for (int64_t c = a + 5; c <= a + 8; ++c) level(c, true, false, "second request");
+  for (int64_t c = a + 9; c <= q; ++c) level(c, false, true, "FULL");
+  for (int64_t c = q + 1; c <= q + 3; ++c) level(c, false, false, "after QUIET");
+
+  // fast_retrain reported at E + 7, status from E + 8, irq_o from E + 9
+  if (irq_seen[e + 8] || !irq_seen[e + 9]) {
+    std::printf("FAIL recovery failure: irq_o %d %d at E + 8, E + 9, expected 0 1\n", int(irq_seen[e + 8]),
+                int(irq_seen[e + 9]));
+    ++failures;
+  }
+
+  expect_reg("FAST_RETRAIN_CNT", d.access(false, kFastCnt, 0), 2);
+  expect_reg("FULL_RETRAIN_CNT", d.access(false, kFullCnt, 0), 1);
+  expect_reg("ACK_IGNORED_CNT", d.access(false, kAckIgnCnt, 0), 1);
+  expect_reg("ROLLBACK_CNT", d.access(false, kRollbackCnt, 0), 0);
+  expect_reg("REC_STATUS after QUIET", d.access(false, kRecStatus, 0), 0);
+  expect_reg("IRQ_STATUS recovery bits", d.access(false, kIrqStatus, 0) & 0x3FC00u, 0x38000u);
+}
+
+// ============================================================================
+// Rollback, 10G full build. Every FFE cursor is 16896 (word 16896 << 8), so
+// with C = 64 the slicer sees q = 132 and err = +4. M then settles at 3073
+// (MSE 12) after 2560 updates. REF_SETTLE 2000, DIV_COUNT 4, SNAP_INTERVAL 8,
+// VERIFY_SETTLE 12000, VERIFY 16. CKPT_INJECT flips data bit 5 of word 454,
+// the cursor of pair 0 (256 echo and 192 NEXT words before the FFE).
+//
+// WATCH from the end of E = S + 3. At E + 2000 the reference becomes 12 for
+// every pair, and the next strobe starts a snapshot: reads from E + 2003, the
+// last at E + 3907, snap_done at E + 3910. Probation P = 4100 promotes at
+// E + 8010, so bank 0 is VALID from E + 8012. The cursor of pair 0 is then written 0, landing at the
+// end of L. Vectors from L - 8 see err = -128, the first raises MSE to 27 at
+// the end of L + 12, above 2R = 24, so the out-of-margin count reaches 4 at
+// L + 16 and the rollback starts (command at L + 17, irq_o from L + 19). Its
+// write of word k goes out at L + 20 + k, word 454 is corrected, and rb_done
+// comes at L + 1925. VERIFY then lasts 12004 strobes, the MSE of pair 0
+// having fallen back to 20 long before, and WATCH returns at the end of
+// L + 13929 with X still set.
+// ============================================================================
+
+void coef_write(Driver& d, uint32_t addr, uint32_t data) {
+  d.access(true, kCoefAddr, addr);
+  d.access(true, kCoefWdata, data);
+  d.access(true, kCommit, 1);
+}
+
+void check_recovery_rollback(bool late) {
+  Driver d(0);
+  int mode = 0;
+  bool fr_seen = false;
+  std::vector<bool> irq_seen;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    in.mode = uint8_t(mode);
+    load_zero_set(in, d.cycle());
+    if (out.fr_req || out.full_retrain) fr_seen = true;
+    if (int64_t(irq_seen.size()) <= d.cycle()) irq_seen.resize(d.cycle() + 1);
+    irq_seen[d.cycle()] = out.irq;
+  };
+
+  for (uint32_t p = 0; p < 4; ++p) coef_write(d, 0x400u * p + 0x1C6u, 16896u << 8);
+  d.access(true, kSchedHold, 0x08000002u);
+  d.access(true, kRecDiv, 0x07D00004u);
+  d.access(true, kRecSnap, 0x00010008u);
+  d.access(true, kRecVerify, 0x2EE00010u);
+  d.access(true, kCkptInject, 0x01C60015u);
+  d.access(true, kIrqEnable, 1u << 14);
+  d.access(true, kAdaptCtrl, kRecEnable);
+  d.idle_until(300);
+
+  mode = 3;
+  const int64_t s = d.cycle();
+  const int64_t e = s + 3;
+
+  auto read_at = [&](int64_t cycle, uint32_t addr, uint32_t want, const char* what) {
+    d.idle_until(cycle);
+    const uint32_t got = d.access(false, addr, 0);
+    if (got != want) {
+      std::printf("FAIL rollback %s (setup at E + %lld): 0x%08x, expected 0x%08x\n", what,
+                  static_cast<long long>(cycle - e), got, want);
+      ++failures;
+    }
+  };
+
+  // a change at the end of cycle X: the old value at X, the new one at X + 1
+  auto pin = [&](int64_t cycle, uint32_t addr, uint32_t before, uint32_t after, const char* what) {
+    read_at(late ? cycle + 1 : cycle, addr, late ? after : before, what);
+  };
+
+  read_at(e + 1000, kRecStatus, 0x01, "REC_STATUS before the reference");
+  pin(e + 2000, kRecStatus, 0x01, 0x11, "reference valid");
+  d.idle_until(e + 2003);
+  d.access(true, kRecSnap, 0x0001FFFFu);
+  read_at(e + 2005, 0x134, 12, "MSE_REF of pair 0");
+  read_at(e + 2500, kCkptStatus, 0x10, "CKPT_STATUS while writing");
+  pin(e + 3910, kCkptStatus, 0x10, 0x01, "snapshot completion");
+  read_at(e + 3913, kSnapDoneCnt, 1, "SNAP_DONE_CNT");
+  pin(e + 8011, kCkptStatus, 0x01, 0x02, "promotion");
+  read_at(e + 8014, kSnapPromCnt, 1, "SNAP_PROMOTE_CNT");
+
+  // corrupt the cursor of pair 0; COMMIT setup at c0, commit strobe c0 + 2
+  d.idle_until(e + 8100);
+  d.access(true, kCoefAddr, 0x1C6u);
+  d.access(true, kCoefWdata, 0);
+  const int64_t c0 = d.cycle();
+  d.access(true, kCommit, 1);
+  const int64_t l = c0 + 3;
+
+  pin(l + 16, kRecStatus, 0x11, 0x1A, "rollback entry");
+  read_at(l + 20, kCkptStatus, 0x22, "CKPT_STATUS in the rollback");
+
+  // FFE adaptation enabled in ROLLBACK must not move a tap. Pair 0 sees
+  // err = -128 until its cursor is restored, which would add 8 per vector.
+  d.idle_until(l + 30);
+  d.access(true, kAdaptCtrl, kRecEnable | kFfeEnable);
+
+  pin(l + 475, kEccCorrCnt, 0, 1, "corrected word 454");
+  pin(l + 1925, kRecStatus, 0x1A, 0x1B, "rb_done");
+  read_at(l + 1931, kCkptStatus, 0x02, "CKPT_STATUS after the rollback");
+  pin(l + 13929, kRecStatus, 0x1B, 0x19, "end of VERIFY");
+
+  if (irq_seen[l + 18] || !irq_seen[l + 19]) {
+    std::printf("FAIL rollback irq_o %d %d at L + 18, L + 19, expected 0 1\n", int(irq_seen[l + 18]),
+                int(irq_seen[l + 19]));
+    ++failures;
+  }
+
+  const struct { uint32_t addr; uint32_t want; const char* what; } words[] = {
+      {0x1C6u, 16896u << 8, "restored cursor of pair 0"},
+      {0x1C0u, 0,           "FFE tap 0 of pair 0"},
+      {0x1D7u, 0,           "FFE tap 23 of pair 0"},
+      {0x5C6u, 16896u << 8, "cursor of pair 1"},
+  };
+  for (const auto& w : words) {
+    d.access(true, kCoefAddr, w.addr);
+    d.access(true, kCoefCmd, 1);
+    expect_reg(w.what, d.access(false, kCoefRdata, 0), w.want);
+  }
+  expect_reg("ROLLBACK_CNT", d.access(false, kRollbackCnt, 0), 1);
+  expect_reg("ECC_UNCORR_CNT", d.access(false, kEccUncorrCnt, 0), 0);
+  expect_reg("SNAP_ABANDON_CNT", d.access(false, kSnapAbandCnt, 0), 0);
+  expect_reg("FAST_RETRAIN_CNT", d.access(false, kFastCnt, 0), 0);
+  expect_reg("IRQ_STATUS recovery bits", d.access(false, kIrqStatus, 0) & 0x3FC00u, 0x05400u);
+  if (fr_seen) {
+    std::printf("FAIL rollback: a retrain request was raised\n");
+    ++failures;
+  }
+}
+
+// ============================================================================
+// Recent rollback, 10G full build, link as in the rollback check but with
+// VERIFY_SETTLE 6000 and EPISODE_LIMIT 60 (15360 strobes). Echo tap 0 of
+// pair 0 is written -427 << 8: with every code at -480 its replica is
+// (204960 + 2048) >> 12 = 50, so C = 14, q = 29 and err = -99 once the
+// cursor (tap 6, three vectors back) takes the first C whose replica read it
+// (c_adc >= L): the first such MSE update shows from L + 24.
+// The strobe at which the MSE first exceeds 2R = 24 follows from section 5.7
+// and is worked out below; three strobes later the count reaches 4.
+//
+// The first corruption rolls back (word 0 is restored first), VERIFY ends
+// about 8000 strobes later, the next snapshot is promoted about 6000 strobes
+// after that and clears X. A second corruption soon after that promotion,
+// still within 15360 strobes of the rollback, raises fr_req_o instead of
+// rolling back; one after the window rolls back again.
+// ============================================================================
+
+int64_t first_out_vector(int64_t m, int64_t target_word, int64_t margin) {
+  for (int64_t n = 0; n < 100000; ++n) {
+    for (int lane = 0; lane < 2; ++lane) {
+      const int64_t step = target_word - m + 1024;
+      m += step >= 0 ? step / 2048 : -((-step + 2047) / 2048);
+    }
+    if ((m >> 8) > margin) return n;
+  }
+  return -1;
+}
+
+void check_recent_rollback(bool late) {
+  Driver d(0);
+  int mode = 0;
+  std::vector<std::pair<bool, bool>> seen;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    in.mode = uint8_t(mode);
+    load_zero_set(in, d.cycle());
+    if (int64_t(seen.size()) <= d.cycle()) seen.resize(d.cycle() + 1);
+    seen[d.cycle()] = {out.fr_req, out.full_retrain};
+  };
+
+  for (uint32_t p = 0; p < 4; ++p) coef_write(d, 0x400u * p + 0x1C6u, 16896u << 8);
+  d.access(true, kSchedHold, 0x08000002u);
+  d.access(true, kRecDiv, 0x07D00004u);
+  d.access(true, kRecSnap, 0x00010008u);
+  d.access(true, kRecVerify, 0x17700010u);
+  d.access(true, kRecLimit, 0x003C2000u);
+  d.access(true, kAdaptCtrl, kRecEnable);
+  d.idle_until(300);
+  mode = 3;
+  const int64_t e = d.cycle() + 3;
+
+  // corrupt echo tap 0 of pair 0, returns L (landing at its end)
+  auto corrupt = [&](uint32_t value) {
+    d.access(true, kCoefAddr, 0);
+    d.access(true, kCoefWdata, value);
+    const int64_t c0 = d.cycle();
+    d.access(true, kCommit, 1);
+    return c0 + 3;
+  };
+  const uint32_t bad = uint32_t(-427 * 256);
+
+  // err +4 gives M = 3073 from 0; after a restore M falls back to 5120
+  const int64_t first = first_out_vector(3073, 9801 * 256, 24);
+  const int64_t again = first_out_vector(5120, 9801 * 256, 24);
+
+  d.idle_until(e + 8100);
+  const int64_t l1 = corrupt(bad);
+  const int64_t r  = l1 + 24 + first + 3;
+  d.idle_until(r + 3);
+  expect_reg("REC_STATUS after the first divergence", d.access(false, kRecStatus, 0), 0x1A);
+  d.idle_until(r + 14050);
+  expect_reg("SNAP_PROMOTE_CNT before the second corruption", d.access(false, kSnapPromCnt, 0), 2);
+  expect_reg("REC_STATUS with X cleared", d.access(false, kRecStatus, 0), 0x11);
+
+  d.idle_until(late ? r + 15400 : r + 14100);
+  const int64_t l2 = corrupt(bad);
+  const int64_t s2 = l2 + 24 + again + 3;
+  d.idle_until(s2 + 4);
+  for (int64_t c = s2 - 2; c <= s2 + 3; ++c) {
+    const bool want = !late && c > s2;
+    if (seen[c].first != want) {
+      std::printf("FAIL recent rollback (%s): fr_req_o %d at S2 %+lld\n", late ? "late" : "early", int(seen[c].first),
+                  static_cast<long long>(c - s2));
+      ++failures;
+    }
+  }
+  expect_reg(late ? "REC_STATUS after the window" : "REC_STATUS within the window", d.access(false, kRecStatus, 0),
+             late ? 0x1Au : 0x14u);
+  expect_reg("ROLLBACK_CNT", d.access(false, kRollbackCnt, 0), late ? 2 : 1);
+  expect_reg("FAST_RETRAIN_CNT", d.access(false, kFastCnt, 0), late ? 0 : 1);
+}
+
+// ============================================================================
+// Divergence with no VALID bank, 10G full build. Every FFE cursor is 32, so
+// V = 2048, q = 0 and err = -128 for every symbol, and M follows section 5.7
+// from 0 with e * e << 8 = 4194304 per update. The first vector is captured
+// at S, vector n updates M at the end of S + 20 + n and MSE shows it from
+// S + 21 + n. The ceiling 4588 is first exceeded at strobe C1; DIV_COUNT 4
+// declares the divergence at C1 + 3 and, with no bank, fr_req_o is high from
+// C1 + 4. An acknowledge at C1 + 10 starts READAPT (40 strobes).
+//
+// FFE_EN is set for the updates written at C1 + 21 and C1 + 22, each adding
+// rnd(16384, FFE_START = 8) = 64 to every tap (8 at FFE_FLOOR). ECHO_EN is
+// then set for the eight cycles C1 + 26 .. C1 + 33, one block each. The
+// adjoint error is rnd(2 * -128, 8) = -1 (Fa = 32 >> 4 at the cursor), every
+// code is -480 (index 0, zero precoder set), so each echo tap gains
+// rnd(960, CANC_T = 4) = 60 once (CANC_D = 20 would give 0). At C1 + 50 the
+// MSE is still above the ceiling, so full_retrain_o is high from C1 + 51.
+// ============================================================================
+
+void check_recovery_readapt() {
+  int64_t m = 0;
+  int64_t first_out = -1;
+  for (int64_t n = 0; first_out < 0; ++n) {
+    for (int lane = 0; lane < 2; ++lane) {
+      const int64_t step = (4194304 - m + 1024);
+      m += step >= 0 ? step / 2048 : -((-step + 2047) / 2048);
+    }
+    if ((m >> 8) > 4588) first_out = n;
+  }
+
+  Driver d(0);
+  int mode = 0;
+  int64_t ack_at = -1;
+  std::vector<std::pair<bool, bool>> seen;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    in.mode   = uint8_t(mode);
+    in.fr_ack = d.cycle() == ack_at;
+    load_zero_set(in, d.cycle());
+    if (int64_t(seen.size()) <= d.cycle()) seen.resize(d.cycle() + 1);
+    seen[d.cycle()] = {out.fr_req, out.full_retrain};
+  };
+  for (uint32_t p = 0; p < 4; ++p) coef_write(d, 0x400u * p + 0x1C6u, 32u << 8);
+  d.access(true, 0x038, 0x00140407u);
+  d.access(true, kCommit, 1);
+  d.access(true, kSchedHold, 0x08000002u);
+  d.access(true, kRecDiv, 0xFFFF0004u);
+  d.access(true, kRecRetrain, 0x00281000u);
+  d.access(true, kAdaptCtrl, kRecEnable);
+  d.idle_until(300);
+
+  mode = 3;
+  const int64_t s  = d.cycle();
+  const int64_t c1 = s + 21 + first_out;
+  ack_at = c1 + 10;
+  d.idle_until(c1 + 19);
+  d.access(true, kAdaptCtrl, kRecEnable | kFfeEnable);
+  d.access(true, kAdaptCtrl, kRecEnable);
+  d.idle_until(c1 + 24);
+  d.access(true, kAdaptCtrl, kRecEnable | 0x1u);
+  d.idle_until(c1 + 32);
+  d.access(true, kAdaptCtrl, kRecEnable);
+  d.idle_until(c1 + 60);
+
+  auto level = [&](int64_t cycle, bool fr, bool full) {
+    if (seen[cycle].first != fr || seen[cycle].second != full) {
+      std::printf("FAIL readapt cycle C1 + %lld: fr_req %d full_retrain %d, expected %d %d\n",
+                  static_cast<long long>(cycle - c1), int(seen[cycle].first), int(seen[cycle].second), int(fr),
+                  int(full));
+      ++failures;
+    }
+  };
+  for (int64_t c = c1; c <= c1 + 3; ++c) level(c, false, false);
+  for (int64_t c = c1 + 4; c <= c1 + 10; ++c) level(c, true, false);
+  for (int64_t c = c1 + 11; c <= c1 + 50; ++c) level(c, false, false);
+  for (int64_t c = c1 + 51; c <= c1 + 59; ++c) level(c, false, true);
+
+  d.access(true, kCoefAddr, 0x1C3u);
+  d.access(true, kCoefCmd, 1);
+  expect_reg("FFE tap 3 after two READAPT updates", d.access(false, kCoefRdata, 0), 128);
+  for (uint32_t tap : {0u, 31u, 32u, 100u, 255u}) {
+    d.access(true, kCoefAddr, 0x400u + tap);
+    d.access(true, kCoefCmd, 1);
+    expect_reg("echo tap of pair 1 after eight READAPT updates", d.access(false, kCoefRdata, 0), 60);
+  }
+  expect_reg("ROLLBACK_CNT without a bank", d.access(false, kRollbackCnt, 0), 0);
+  expect_reg("FULL_RETRAIN_CNT after READAPT", d.access(false, kFullCnt, 0), 1);
+  expect_reg("REC_STATUS in FULL", d.access(false, kRecStatus, 0), 0x06);
+}
+
+// ============================================================================
+// Rate change: from 10G to 2.5G sampled in DATA at R, flush at R + 1,
+// full_retrain_o from R + 2 with REC_EN clear. The same change in OFF raises
+// nothing.
+// ============================================================================
+
+void check_rate_change_retrain() {
+  for (int mode : {3, 0}) {
+    Driver d(0);
+    int rate = 0;
+    int now_mode = 0;
+    std::vector<bool> full;
+    d.traffic = [&](PortsIn& in, const PortsOut& out) {
+      in.rate = uint8_t(rate);
+      in.mode = uint8_t(now_mode);
+      load_zero_set(in, d.cycle());
+      if (int64_t(full.size()) <= d.cycle()) full.resize(d.cycle() + 1);
+      full[d.cycle()] = out.full_retrain;
+    };
+    d.idle_until(300);
+    now_mode = mode;
+    d.idle_until(400);
+    rate = 2;
+    const int64_t r = d.cycle();
+    d.idle_until(r + 12);
+    for (int64_t c = r; c < r + 12; ++c) {
+      const bool want = mode == 3 && c >= r + 2;
+      if (full[c] != want) {
+        std::printf("FAIL rate change in mode %d: full_retrain_o %d at R + %lld\n", mode, int(full[c]),
+                    static_cast<long long>(c - r));
+        ++failures;
+      }
+    }
+    expect_reg("FULL_RETRAIN_CNT after the rate change", d.access(false, kFullCnt, 0), mode == 3 ? 1 : 0);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -402,6 +969,15 @@ int main() {
   check_ffe();
   check_dfe();
   check_ffe_data();
+  check_secded();
+  check_recovery_registers();
+  check_recovery_failure();
+  check_recovery_rollback(false);
+  check_recovery_rollback(true);
+  check_recovery_readapt();
+  check_recent_rollback(false);
+  check_recent_rollback(true);
+  check_rate_change_retrain();
   std::printf("model self-check: %s (%d mismatches)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <cstring>
 
+#include "../unit/ckpt/ckpt_unit_model.h"
 #include "dk_model.h"
 #include "thp_model.h"
 
@@ -142,8 +143,21 @@ constexpr uint32_t kRegExportMse    = 0x07C;
 constexpr uint32_t kRegExportDwell  = 0x080;
 constexpr uint32_t kRegSuperStatus  = 0x084;
 constexpr uint32_t kRegExportLimCnt = 0x088;
+constexpr uint32_t kRegCkptStatus   = 0x08C;
+constexpr uint32_t kRegCkptInject   = 0x090;
+constexpr uint32_t kRegRecStatus    = 0x094;
+constexpr uint32_t kRegRecCeil      = 0x098;
+constexpr uint32_t kRegRecDiv       = 0x09C;
+constexpr uint32_t kRegRecSat       = 0x0A0;
+constexpr uint32_t kRegRecSnap      = 0x0A4;
+constexpr uint32_t kRegRecVerify    = 0x0A8;
+constexpr uint32_t kRegRecRetrain   = 0x0AC;
+constexpr uint32_t kRegRecLimit     = 0x0B0;
+constexpr uint32_t kRegRecCntFirst  = 0x0B4;   // ECC_CORR_CNT
+constexpr uint32_t kRegRecCntLast   = 0x0D4;   // ACK_IGNORED_CNT
 constexpr uint32_t kRegPairBase     = 0x100;
 constexpr uint32_t kRegPairStride   = 0x040;
+constexpr uint32_t kRegPairMseRef   = 0x034;
 
 constexpr uint32_t kIdValue         = 0x444B0100u;
 constexpr uint32_t kLoopStepReset   = 0x000A1008u;
@@ -159,6 +173,14 @@ constexpr uint32_t kSchedSetReset   = 0x04000400u;
 constexpr uint32_t kFfeInitReset    = 0x00004000u;
 constexpr uint32_t kExportMseReset  = 0x00000400u;
 constexpr uint32_t kExportDwlReset  = 0x00000100u;
+constexpr uint32_t kRecCeilReset    = 0x000011ECu;
+constexpr uint32_t kRecDivReset     = 0x20000100u;
+constexpr uint32_t kRecSatReset     = 0x00400400u;
+constexpr uint32_t kRecSnapReset    = 0x10000400u;
+constexpr uint32_t kRecVerifyReset  = 0x40000800u;
+constexpr uint32_t kRecRetrainReset = 0x40001000u;
+constexpr uint32_t kRecLimitReset   = 0x00802000u;
+constexpr uint32_t kMseCeilMax      = 4588;
 
 // implemented bits of the writable registers
 constexpr uint32_t kMaskCtrl        = 0x0000000Fu;
@@ -169,10 +191,13 @@ constexpr uint32_t kMaskImpCfg      = 0xFFFF03FFu;
 constexpr uint32_t kMaskTimLimit    = 0x00000007u;
 constexpr uint32_t kMaskMseTarget   = 0x00FFFFFFu;
 constexpr uint32_t kMaskCoefAddr    = 0x80001FFFu;
-constexpr uint32_t kMaskIrq         = 0x000003FFu;
-constexpr uint32_t kMaskAdaptCtrl   = 0x0000010Fu;
+constexpr uint32_t kMaskIrq         = 0x0003FFFFu;
+constexpr uint32_t kMaskAdaptCtrl   = 0x0000030Fu;
 constexpr uint32_t kMaskStepFields  = 0x001F1F1Fu;
 constexpr uint32_t kMaskFfeInit     = 0x000FFFFFu;
+constexpr uint32_t kMaskCkptInject  = 0x07FF3FFFu;
+constexpr uint32_t kMaskRecCeil     = 0x00071FFFu;
+constexpr uint32_t kMaskRecLimit    = 0x00FFFFFFu;
 
 // interrupt status bits
 constexpr uint32_t kIrqAdcMissing   = 1u << 0;
@@ -185,11 +210,25 @@ constexpr uint32_t kIrqTimingLoss   = 1u << 6;
 constexpr uint32_t kIrqSaturation   = 1u << 7;
 constexpr uint32_t kIrqExportDone   = 1u << 8;
 constexpr uint32_t kIrqExportAbort  = 1u << 9;
+constexpr uint32_t kIrqEccCorrected = 1u << 10;
+constexpr uint32_t kIrqEccUncorr    = 1u << 11;
+constexpr uint32_t kIrqPromoted     = 1u << 12;
+constexpr uint32_t kIrqSnapAbandon  = 1u << 13;
+constexpr uint32_t kIrqRollback     = 1u << 14;
+constexpr uint32_t kIrqFastRetrain  = 1u << 15;
+constexpr uint32_t kIrqFullRetrain  = 1u << 16;
+constexpr uint32_t kIrqAckIgnored   = 1u << 17;
 
 // per-pair counters, in register order
 enum PairCounter {
   kCntSatCond = 0, kCntSatEcho, kCntSatNext, kCntSatFfe, kCntClip,
   kCntImpulse, kCntAdcMiss, kCntAdcOff, kCntTimingLoss, kCntSatDfe, kPairCounters
+};
+
+// recovery counters, in register order from ECC_CORR_CNT
+enum RecCounter {
+  kCntEccCorr = 0, kCntEccUncorr, kCntSnapDone, kCntSnapAbandon, kCntSnapPromote,
+  kCntRollback, kCntFastRetrain, kCntFullRetrain, kCntAckIgnored, kRecCounters
 };
 
 // ============================================================================
@@ -373,6 +412,66 @@ struct Super {
 };
 
 // ============================================================================
+// Recovery supervisor and coefficient bus
+// ============================================================================
+
+enum RecState {
+  kRecIdle = 0, kRecWatch, kRecRollback, kRecVerify, kRecFrReq, kRecReadapt, kRecFull
+};
+
+// rec_evt_t bits
+constexpr uint8_t kRecEvtPromoted    = 1 << 4;
+constexpr uint8_t kRecEvtRollback    = 1 << 3;
+constexpr uint8_t kRecEvtFastRetrain = 1 << 2;
+constexpr uint8_t kRecEvtFullRetrain = 1 << 1;
+constexpr uint8_t kRecEvtAckIgnored  = 1 << 0;
+
+struct Recov {
+  int      state;
+  bool     episode;             // X
+  bool     ref_valid;
+  uint32_t ref[kPairs];
+  uint32_t ref_timer;
+  uint32_t out_count[kPairs];
+  uint32_t flag_count[kPairs];
+  uint32_t sat_cycles;          // saturation cycles of the current window
+  uint32_t sat_timer;
+  uint32_t episode_timer;
+  bool     rollback_seen;       // a rollback entered since the last IDLE
+  uint32_t rollback_age;        // strobes since that ROLLBACK entry
+  uint32_t state_timer;         // VERIFY, FR_REQ and READAPT
+  uint32_t snap_timer;          // strobes since the last snapshot reference point
+  bool     probation;
+  uint32_t probation_timer;
+  bool     fr_req;
+
+  // collected until the next judgement
+  bool     tloss;
+  uint8_t  ckpt_evt;
+  bool     ack;
+
+  // registered commands and events
+  uint8_t  cmd;                 // to dk_ckpt in this cycle
+  uint8_t  cmd_next;
+  uint8_t  evt;                 // reported in this cycle
+  uint8_t  evt_next;
+
+  // inputs of the current cycle
+  uint32_t mse[kPairs];
+  int      phase;
+  uint8_t  rx_flag;             // slicer output of this cycle flagged, bit per pair
+  uint8_t  ckpt_now;            // dk_ckpt events to the supervisor
+};
+
+struct BusOp {
+  bool     valid;
+  bool     write;
+  bool     apb;
+  uint32_t addr;
+  uint32_t data;
+};
+
+// ============================================================================
 // Model state
 // ============================================================================
 
@@ -501,15 +600,28 @@ struct Model::State {
   bool     apb_read_issued;
   int64_t  apb_read_return;
 
-  // coefficient bus, one write and one read in flight at most
-  bool     bus_write_valid;
-  int64_t  bus_write_cycle;
-  uint32_t bus_write_addr;
-  uint32_t bus_write_data;
-  bool     bus_read_valid;
-  int64_t  bus_read_sample;
-  uint32_t bus_read_addr;
-  uint32_t bus_read_data;
+  // coefficient bus: request of this cycle, a write landing at the end of
+  // this cycle, reads sampled in this cycle and answered in this cycle
+  BusOp    apb_request;
+  BusOp    bus_now;
+  BusOp    bus_land;
+  BusOp    bus_sampling;
+  BusOp    bus_answer;
+
+  // checkpoint store
+  CkptUnit ckpt;
+  uint32_t ckpt_inject;
+  uint8_t  ckpt_stat;           // dk_ckpt events to the statistics in this cycle
+
+  // recovery registers and counters
+  uint32_t rec_ceil;
+  uint32_t rec_div;
+  uint32_t rec_sat;
+  uint32_t rec_snap;
+  uint32_t rec_verify;
+  uint32_t rec_retrain;
+  uint32_t rec_limit;
+  uint16_t rec_cnt[kRecCounters];
 
   // output registers
   bool     dac_valid;
@@ -524,6 +636,7 @@ struct Model::State {
 
   // supervisor and export
   Super super;
+  Recov recov;
 
   // scratch
   Events events;
@@ -586,6 +699,7 @@ struct Model::State {
   void     reg_write(uint32_t offset, uint32_t wdata, uint8_t strb);
   bool     apb_cycle(const PortsIn& in);
   void     commit_strobe();
+  void     bus_request(bool strobe);
   void     count_events();
   uint32_t build_word() const;
   uint32_t snr_margin(int pair) const;
@@ -602,6 +716,7 @@ struct Model::State {
   uint32_t super_status() const;
   int32_t  ffe_init_value() const { return int32_t(wrap_s(ffe_init, 20)); }
   bool     sched_en() const { return (adapt_ctrl >> 8) & 1u; }
+  bool     rec_en() const { return (adapt_ctrl >> 9) & 1u; }
   bool     echo_adapt_en() const { return adapt_ctrl & 1u; }
   bool     next_adapt_en() const { return (adapt_ctrl >> 1) & 1u; }
   bool     ffe_adapt_en() const { return (adapt_ctrl >> 2) & 1u; }
@@ -627,6 +742,41 @@ struct Model::State {
   int  imp_thresh() const { return imp_cfg & 0x3FF; }
   int  imp_hold() const { return (imp_cfg >> 16) & 0xFFFF; }
   int  loss_limit() const { return tim_limit > 4 ? 4 : int(tim_limit); }
+
+  // recovery supervisor
+  void     recov_reset();
+  void     recov_begin();
+  void     recov_end(const PortsIn& in, bool strobe);
+  void     recov_judge(const PortsIn& in);
+  void     recov_idle();
+  void     recov_enter_watch();
+  void     recov_enter_fr_req();
+  void     recov_leave_watch();
+  void     recov_snapshot_rules(const bool out[kPairs], bool ref_valid);
+  bool     out_of_margin(int pair) const;
+  uint32_t rec_status() const;
+  uint32_t ckpt_status() const;
+  uint32_t mse_ceil() const { return rec_ceil & 0x1FFF; }
+  int      div_shift() const { return int((rec_ceil >> 16) & 7); }
+  uint32_t div_count() const { return rec_field(rec_div, 0); }
+  uint32_t ref_settle() const { return rec_field(rec_div, 16); }
+  uint32_t sat_window() const { return rec_field(rec_sat, 0); }
+  uint32_t sat_limit() const { return rec_field(rec_sat, 16); }
+  uint32_t snap_interval() const { return rec_field(rec_snap, 0); }
+  uint32_t probation() const { return rec_field(rec_snap, 16); }
+  uint32_t verify_min() const { return rec_field(rec_verify, 0); }
+  uint32_t verify_settle() const { return rec_field(rec_verify, 16); }
+  uint32_t ack_timeout() const { return rec_field(rec_retrain, 0); }
+  uint32_t readapt_len() const { return rec_field(rec_retrain, 16); }
+  uint32_t flag_limit() const { return rec_field(rec_limit, 0); }
+  uint32_t episode_limit() const {
+    const uint32_t value = (rec_limit >> 16) & 0xFF;
+    return value == 0 ? 1 : value;
+  }
+  static uint32_t rec_field(uint32_t reg, int shift) {
+    const uint32_t value = (reg >> shift) & 0xFFFF;
+    return value == 0 ? 1 : value;
+  }
 };
 
 }  // namespace dk

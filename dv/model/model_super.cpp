@@ -112,6 +112,21 @@ Adapt Model::State::super_controls() const {
   a.dfe_upd    = dfe && dfe_adapt_en() && !super.dfe_drop;
   a.dfe_shift  = dfe_shift();
   a.dfe_init   = super.dfe_init_q;
+
+  // recovery overrides on top of the schedule
+  if (recov.state == kRecRollback) {
+    a.agc_hold = true;
+    a.dc_hold  = true;
+    a.blw_hold = true;
+    a.tim_hold = true;
+    a.echo_en  = false;
+    a.next_en  = false;
+    a.ffe_en   = false;
+    a.dfe_upd  = false;
+  } else if (recov.state == kRecReadapt) {
+    a.canc_shift = canc_t_shift() + log2_period(strobe_period(rate));
+    a.ffe_shift  = ffe_start();
+  }
   return a;
 }
 
