@@ -34,7 +34,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)
-	yosys -q -l $(BUILD_DIR)/elab_$*.log -p "read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script syn/elab_check.ys"
+	yosys -q -l $(BUILD_DIR)/elab_$*.log -p "script syn/elab_check.ys blackbox; read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script syn/elab_check.ys check"
 
 # ============================================================================
 # Tests
@@ -42,10 +42,11 @@ elab-%:
 
 -include dv/unit/thp/thp.mk
 -include dv/unit/ckpt/ckpt.mk
+-include dv/unit/super/super.mk
 -include dv/tb/tb.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
-test: test-model test-thp test-ckpt test-ckpt-bench
+test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench
 	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================
