@@ -37,6 +37,31 @@ constexpr uint16_t kLoadErrCnt   = 0x064;
 constexpr uint16_t kTimSatCnt    = 0x068;
 
 // ============================================================================
+// Checkpoint and recovery registers
+// ============================================================================
+
+constexpr uint16_t kAdaptCtrl      = 0x034;
+constexpr uint16_t kCkptStatus     = 0x08C;
+constexpr uint16_t kCkptInject     = 0x090;
+constexpr uint16_t kRecStatus      = 0x094;
+constexpr uint16_t kRecCeil        = 0x098;
+constexpr uint16_t kRecDiv         = 0x09C;
+constexpr uint16_t kRecSat         = 0x0A0;
+constexpr uint16_t kRecSnap        = 0x0A4;
+constexpr uint16_t kRecVerify      = 0x0A8;
+constexpr uint16_t kRecRetrain     = 0x0AC;
+constexpr uint16_t kRecLimit       = 0x0B0;
+constexpr uint16_t kEccCorrCnt     = 0x0B4;
+constexpr uint16_t kEccUncorrCnt   = 0x0B8;
+constexpr uint16_t kSnapDoneCnt    = 0x0BC;
+constexpr uint16_t kSnapAbandonCnt = 0x0C0;
+constexpr uint16_t kSnapPromoteCnt = 0x0C4;
+constexpr uint16_t kRollbackCnt    = 0x0C8;
+constexpr uint16_t kFastRetrainCnt = 0x0CC;
+constexpr uint16_t kFullRetrainCnt = 0x0D0;
+constexpr uint16_t kAckIgnoredCnt  = 0x0D4;
+
+// ============================================================================
 // Pair registers
 // ============================================================================
 
@@ -54,6 +79,7 @@ constexpr uint16_t kTlossCnt  = 0x20;
 constexpr uint16_t kMse       = 0x24;
 constexpr uint16_t kSnrMargin = 0x28;
 constexpr uint16_t kPhase     = 0x2C;
+constexpr uint16_t kMseRef    = 0x34;
 
 // ============================================================================
 // Control fields and interrupt bits
@@ -66,14 +92,45 @@ constexpr uint32_t kCtrlTim = 1u << 3;
 
 constexpr uint32_t kCoefAutoInc = 1u << 31;
 
-constexpr uint32_t kIrqAdcMissing   = 1u << 0;
-constexpr uint32_t kIrqAdcOffstrobe = 1u << 1;
-constexpr uint32_t kIrqUnderrun     = 1u << 2;
-constexpr uint32_t kIrqLoadError    = 1u << 3;
-constexpr uint32_t kIrqThpIncomplete = 1u << 4;
-constexpr uint32_t kIrqRateRefused  = 1u << 5;
-constexpr uint32_t kIrqTimingLoss   = 1u << 6;
-constexpr uint32_t kIrqSaturation   = 1u << 7;
+constexpr uint32_t kIrqAdcMissing     = 1u << 0;
+constexpr uint32_t kIrqAdcOffstrobe   = 1u << 1;
+constexpr uint32_t kIrqUnderrun       = 1u << 2;
+constexpr uint32_t kIrqLoadError      = 1u << 3;
+constexpr uint32_t kIrqThpIncomplete  = 1u << 4;
+constexpr uint32_t kIrqRateRefused    = 1u << 5;
+constexpr uint32_t kIrqTimingLoss     = 1u << 6;
+constexpr uint32_t kIrqSaturation     = 1u << 7;
+constexpr uint32_t kIrqExportDone     = 1u << 8;
+constexpr uint32_t kIrqExportAbort    = 1u << 9;
+constexpr uint32_t kIrqEccCorrected   = 1u << 10;
+constexpr uint32_t kIrqEccUncorrected = 1u << 11;
+constexpr uint32_t kIrqSnapPromoted   = 1u << 12;
+constexpr uint32_t kIrqSnapAbandoned  = 1u << 13;
+constexpr uint32_t kIrqRollback       = 1u << 14;
+constexpr uint32_t kIrqFastRetrain    = 1u << 15;
+constexpr uint32_t kIrqFullRetrain    = 1u << 16;
+constexpr uint32_t kIrqAckIgnored     = 1u << 17;
+constexpr uint32_t kIrqAll            = 0x3FFFF;
+
+// ADAPT_CTRL recovery enable
+constexpr uint32_t kRecEn = 1u << 9;
+
+// CKPT_STATUS fields
+enum BankState { kBankEmpty = 0, kBankPending = 1, kBankValid = 2 };
+constexpr int bank_state(uint32_t status, int bank) { return static_cast<int>((status >> (2 * bank)) & 3u); }
+constexpr uint32_t kCkptSnapRunning     = 1u << 4;
+constexpr uint32_t kCkptRollbackRunning = 1u << 5;
+
+// REC_STATUS fields
+enum RecState { kStateIdle = 0, kStateWatch, kStateRollback, kStateVerify, kStateFrReq, kStateReadapt, kStateFull };
+constexpr int rec_state(uint32_t status) { return static_cast<int>(status & 7u); }
+constexpr uint32_t kRecEpisode  = 1u << 3;
+constexpr uint32_t kRecRefValid = 1u << 4;
+
+// REC_CEIL fields, MSE_CEIL stored at most 4588
+constexpr uint32_t kMseCeilMask  = 0x1FFF;
+constexpr uint32_t kMseCeilMax   = 4588;
+constexpr uint32_t kDivShiftMask = 0x70000;
 
 // ============================================================================
 // Coefficient bus word addresses

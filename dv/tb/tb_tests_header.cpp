@@ -26,6 +26,96 @@ struct HeaderEntry {
 
 #define HDR(name, spec) {#name, static_cast<uint32_t>(name), static_cast<uint32_t>(spec)}
 
+// ============================================================================
+// Checkpoint and recovery entries
+// ============================================================================
+
+static int recovery_mismatches() {
+  const HeaderEntry entries[] = {
+      HDR(DK_REG_ADAPT_CTRL, reg::kAdaptCtrl),              HDR(DK_REG_CKPT_STATUS, reg::kCkptStatus),
+      HDR(DK_REG_CKPT_INJECT, reg::kCkptInject),            HDR(DK_REG_REC_STATUS, reg::kRecStatus),
+      HDR(DK_REG_REC_CEIL, reg::kRecCeil),                  HDR(DK_REG_REC_DIV, reg::kRecDiv),
+      HDR(DK_REG_REC_SAT, reg::kRecSat),                    HDR(DK_REG_REC_SNAP, reg::kRecSnap),
+      HDR(DK_REG_REC_VERIFY, reg::kRecVerify),              HDR(DK_REG_REC_RETRAIN, reg::kRecRetrain),
+      HDR(DK_REG_REC_LIMIT, reg::kRecLimit),                HDR(DK_REG_ECC_CORR_CNT, reg::kEccCorrCnt),
+      HDR(DK_REG_ECC_UNCORR_CNT, reg::kEccUncorrCnt),       HDR(DK_REG_SNAP_DONE_CNT, reg::kSnapDoneCnt),
+      HDR(DK_REG_SNAP_ABANDON_CNT, reg::kSnapAbandonCnt),   HDR(DK_REG_SNAP_PROMOTE_CNT, reg::kSnapPromoteCnt),
+      HDR(DK_REG_ROLLBACK_CNT, reg::kRollbackCnt),          HDR(DK_REG_FAST_RETRAIN_CNT, reg::kFastRetrainCnt),
+      HDR(DK_REG_FULL_RETRAIN_CNT, reg::kFullRetrainCnt),   HDR(DK_REG_ACK_IGNORED_CNT, reg::kAckIgnoredCnt),
+      HDR(DK_PAIR_MSE_REF, reg::kMseRef),                   HDR(DK_PAIR_SAT_DFE, 0x30),
+      HDR(DK_RST_ADAPT_CTRL, 0),                            HDR(DK_RST_CKPT_STATUS, 0),
+      HDR(DK_RST_CKPT_INJECT, 0),                           HDR(DK_RST_REC_STATUS, 0),
+      HDR(DK_RST_REC_CEIL, 0x000011EC),                     HDR(DK_RST_REC_DIV, 0x20000100),
+      HDR(DK_RST_REC_SAT, 0x00400400),                      HDR(DK_RST_REC_SNAP, 0x10000400),
+      HDR(DK_RST_REC_VERIFY, 0x40000800),                   HDR(DK_RST_REC_RETRAIN, 0x40001000),
+      HDR(DK_RST_REC_LIMIT, 0x00802000),                    HDR(DK_RST_PAIR_MSE_REF, 0),
+      HDR(DK_ADAPT_CTRL_REC_EN, reg::kRecEn),               HDR(DK_ADAPT_CTRL_MASK, 0x30F),
+      HDR(DK_IRQ_EXPORT_DONE, reg::kIrqExportDone),         HDR(DK_IRQ_EXPORT_ABORT, reg::kIrqExportAbort),
+      HDR(DK_IRQ_ECC_CORRECTED, reg::kIrqEccCorrected),     HDR(DK_IRQ_ECC_UNCORRECTED, reg::kIrqEccUncorrected),
+      HDR(DK_IRQ_SNAP_PROMOTED, reg::kIrqSnapPromoted),     HDR(DK_IRQ_SNAP_ABANDONED, reg::kIrqSnapAbandoned),
+      HDR(DK_IRQ_ROLLBACK, reg::kIrqRollback),              HDR(DK_IRQ_FAST_RETRAIN, reg::kIrqFastRetrain),
+      HDR(DK_IRQ_FULL_RETRAIN, reg::kIrqFullRetrain),       HDR(DK_IRQ_ACK_IGNORED, reg::kIrqAckIgnored),
+      HDR(DK_CKPT_STATUS_BANK0_MASK, 0x03),                 HDR(DK_CKPT_STATUS_BANK1_MASK, 0x0C),
+      HDR(DK_CKPT_STATUS_SNAP_BUSY, reg::kCkptSnapRunning), HDR(DK_CKPT_STATUS_RB_BUSY, reg::kCkptRollbackRunning),
+      HDR(DK_BANK_EMPTY, reg::kBankEmpty),                  HDR(DK_BANK_PENDING, reg::kBankPending),
+      HDR(DK_BANK_VALID, reg::kBankValid),                  HDR(DK_CKPT_INJECT_EN, 0x1),
+      HDR(DK_CKPT_INJECT_DOUBLE, 0x2),                      HDR(DK_CKPT_INJECT_BIT_A_MASK, 0xFC),
+      HDR(DK_CKPT_INJECT_BIT_B_MASK, 0x3F00),               HDR(DK_CKPT_INJECT_INDEX_MASK, 0x07FF0000),
+      HDR(DK_REC_STATUS_STATE_MASK, 0x7),                   HDR(DK_REC_STATUS_EPISODE, reg::kRecEpisode),
+      HDR(DK_REC_STATUS_REF_VALID, reg::kRecRefValid),      HDR(DK_REC_IDLE, reg::kStateIdle),
+      HDR(DK_REC_WATCH, reg::kStateWatch),                  HDR(DK_REC_ROLLBACK, reg::kStateRollback),
+      HDR(DK_REC_VERIFY, reg::kStateVerify),                HDR(DK_REC_FR_REQ, reg::kStateFrReq),
+      HDR(DK_REC_READAPT, reg::kStateReadapt),              HDR(DK_REC_FULL, reg::kStateFull),
+      HDR(DK_REC_CEIL_MSE_CEIL_MASK, reg::kMseCeilMask),    HDR(DK_REC_CEIL_DIV_SHIFT_MASK, reg::kDivShiftMask),
+      HDR(DK_MSE_CEIL_MAX, reg::kMseCeilMax),               HDR(DK_REC_DIV_COUNT_MASK, 0xFFFF),
+      HDR(DK_REC_DIV_REF_SETTLE_MASK, 0xFFFF0000),          HDR(DK_REC_SAT_WINDOW_MASK, 0xFFFF),
+      HDR(DK_REC_SAT_LIMIT_MASK, 0xFFFF0000),               HDR(DK_REC_SNAP_INTERVAL_MASK, 0xFFFF),
+      HDR(DK_REC_SNAP_PROBATION_MASK, 0xFFFF0000),          HDR(DK_REC_VERIFY_VERIFY_MASK, 0xFFFF),
+      HDR(DK_REC_VERIFY_SETTLE_MASK, 0xFFFF0000),           HDR(DK_REC_RETRAIN_ACK_TIMEOUT_MASK, 0xFFFF),
+      HDR(DK_REC_RETRAIN_READAPT_MASK, 0xFFFF0000),         HDR(DK_REC_LIMIT_FLAG_MASK, 0xFFFF),
+      HDR(DK_REC_LIMIT_EPISODE_MASK, 0xFF0000),             HDR(DK_REC_LIMIT_MASK, 0xFFFFFF),
+      HDR(DK_REC_CEIL_MASK, 0x71FFF),                       HDR(DK_CKPT_INJECT_MASK, 0x07FF3FFF),
+      HDR(DK_REC_EPISODE_UNIT, 256),                        HDR(DK_CKPT_WORDS_FULL, 4 * (256 + 3 * 64 + 28) + 1),
+      HDR(DK_CKPT_WORDS_AP, 4 * (128 + 3 * 32 + 28) + 1),   HDR(DK_CKPT_CODE_BITS, 39),
+  };
+  int mismatches = 0;
+  for (const HeaderEntry& e : entries)
+    if (e.header != e.spec) {
+      std::printf("NOTE header_check: %s is 0x%X, the specification gives 0x%X\n", e.name, e.header, e.spec);
+      ++mismatches;
+    }
+
+  // every field shift is the lowest set bit of its mask
+  const HeaderEntry shifts[] = {
+      {"DK_CKPT_STATUS_BANK0", DK_CKPT_STATUS_BANK0_SHIFT, DK_CKPT_STATUS_BANK0_MASK},
+      {"DK_CKPT_STATUS_BANK1", DK_CKPT_STATUS_BANK1_SHIFT, DK_CKPT_STATUS_BANK1_MASK},
+      {"DK_CKPT_INJECT_BIT_A", DK_CKPT_INJECT_BIT_A_SHIFT, DK_CKPT_INJECT_BIT_A_MASK},
+      {"DK_CKPT_INJECT_BIT_B", DK_CKPT_INJECT_BIT_B_SHIFT, DK_CKPT_INJECT_BIT_B_MASK},
+      {"DK_CKPT_INJECT_INDEX", DK_CKPT_INJECT_INDEX_SHIFT, DK_CKPT_INJECT_INDEX_MASK},
+      {"DK_REC_STATUS_STATE", DK_REC_STATUS_STATE_SHIFT, DK_REC_STATUS_STATE_MASK},
+      {"DK_REC_CEIL_MSE_CEIL", DK_REC_CEIL_MSE_CEIL_SHIFT, DK_REC_CEIL_MSE_CEIL_MASK},
+      {"DK_REC_CEIL_DIV_SHIFT", DK_REC_CEIL_DIV_SHIFT_SHIFT, DK_REC_CEIL_DIV_SHIFT_MASK},
+      {"DK_REC_DIV_COUNT", DK_REC_DIV_COUNT_SHIFT, DK_REC_DIV_COUNT_MASK},
+      {"DK_REC_DIV_REF_SETTLE", DK_REC_DIV_REF_SETTLE_SHIFT, DK_REC_DIV_REF_SETTLE_MASK},
+      {"DK_REC_SAT_WINDOW", DK_REC_SAT_WINDOW_SHIFT, DK_REC_SAT_WINDOW_MASK},
+      {"DK_REC_SAT_LIMIT", DK_REC_SAT_LIMIT_SHIFT, DK_REC_SAT_LIMIT_MASK},
+      {"DK_REC_SNAP_INTERVAL", DK_REC_SNAP_INTERVAL_SHIFT, DK_REC_SNAP_INTERVAL_MASK},
+      {"DK_REC_SNAP_PROBATION", DK_REC_SNAP_PROBATION_SHIFT, DK_REC_SNAP_PROBATION_MASK},
+      {"DK_REC_VERIFY_VERIFY", DK_REC_VERIFY_VERIFY_SHIFT, DK_REC_VERIFY_VERIFY_MASK},
+      {"DK_REC_VERIFY_SETTLE", DK_REC_VERIFY_SETTLE_SHIFT, DK_REC_VERIFY_SETTLE_MASK},
+      {"DK_REC_RETRAIN_ACK_TIMEOUT", DK_REC_RETRAIN_ACK_TIMEOUT_SHIFT, DK_REC_RETRAIN_ACK_TIMEOUT_MASK},
+      {"DK_REC_RETRAIN_READAPT", DK_REC_RETRAIN_READAPT_SHIFT, DK_REC_RETRAIN_READAPT_MASK},
+      {"DK_REC_LIMIT_FLAG", DK_REC_LIMIT_FLAG_SHIFT, DK_REC_LIMIT_FLAG_MASK},
+      {"DK_REC_LIMIT_EPISODE", DK_REC_LIMIT_EPISODE_SHIFT, DK_REC_LIMIT_EPISODE_MASK},
+  };
+  for (const HeaderEntry& e : shifts)
+    if (e.spec == 0 || static_cast<uint32_t>(__builtin_ctz(e.spec)) != e.header) {
+      std::printf("NOTE header_check: %s shift %u and mask 0x%X disagree\n", e.name, e.header, e.spec);
+      ++mismatches;
+    }
+  return mismatches;
+}
+
 TB_TEST(header_check) {
   // offsets, codes and masks against the Interface Specification, section 9
   const HeaderEntry entries[] = {
@@ -82,7 +172,7 @@ TB_TEST(header_check) {
       HDR(DK_IRQ_UNDERRUN, reg::kIrqUnderrun),        HDR(DK_IRQ_LOAD_ERROR, reg::kIrqLoadError),
       HDR(DK_IRQ_THP_INCOMPLETE, reg::kIrqThpIncomplete), HDR(DK_IRQ_RATE_REFUSED, reg::kIrqRateRefused),
       HDR(DK_IRQ_TIMING_LOSS, reg::kIrqTimingLoss),   HDR(DK_IRQ_SATURATION, reg::kIrqSaturation),
-      HDR(DK_IRQ_MASK, 0x3FF),                        HDR(DK_CBUS_ECHO(2, 17), reg::echo_word(2, 17)),
+      HDR(DK_IRQ_MASK, reg::kIrqAll),                 HDR(DK_CBUS_ECHO(2, 17), reg::echo_word(2, 17)),
       HDR(DK_CBUS_NEXT(1, 2, 9), reg::next_word(1, 2, 9)), HDR(DK_CBUS_FFE(3, 23), reg::ffe_word(3, 23)),
       HDR(DK_CBUS_THP(0, 48), reg::thp_word(0, 48)),  HDR(DK_CBUS_AGC(1), reg::agc_word(1)),
       HDR(DK_CBUS_DC(2), reg::dc_word(2)),            HDR(DK_CBUS_BLW(3), reg::blw_word(3)),
@@ -101,6 +191,7 @@ TB_TEST(header_check) {
       std::printf("NOTE header_check: %s is 0x%X, the specification gives 0x%X\n", e.name, e.header, e.spec);
       ++mismatches;
     }
+  mismatches += recovery_mismatches();
   b.check(mismatches == 0, std::to_string(mismatches) + " header values differ from the specification");
 
   // every field shift is the lowest set bit of its mask
@@ -155,6 +246,16 @@ TB_TEST(header_check) {
       {DK_REG_COEF_RDATA, DK_RST_COEF_RDATA},   {DK_REG_IRQ_STATUS, DK_RST_IRQ_STATUS},
       {DK_REG_IRQ_ENABLE, DK_RST_IRQ_ENABLE},   {DK_REG_UNDERRUN_CNT, DK_RST_COUNTER},
       {DK_REG_LOAD_ERR_CNT, DK_RST_COUNTER},    {DK_REG_TIM_SAT_CNT, DK_RST_COUNTER},
+      {DK_REG_ADAPT_CTRL, DK_RST_ADAPT_CTRL},   {DK_REG_CKPT_STATUS, DK_RST_CKPT_STATUS},
+      {DK_REG_CKPT_INJECT, DK_RST_CKPT_INJECT}, {DK_REG_REC_STATUS, DK_RST_REC_STATUS},
+      {DK_REG_REC_CEIL, DK_RST_REC_CEIL},       {DK_REG_REC_DIV, DK_RST_REC_DIV},
+      {DK_REG_REC_SAT, DK_RST_REC_SAT},         {DK_REG_REC_SNAP, DK_RST_REC_SNAP},
+      {DK_REG_REC_VERIFY, DK_RST_REC_VERIFY},   {DK_REG_REC_RETRAIN, DK_RST_REC_RETRAIN},
+      {DK_REG_REC_LIMIT, DK_RST_REC_LIMIT},     {DK_REG_ECC_CORR_CNT, DK_RST_COUNTER},
+      {DK_REG_ECC_UNCORR_CNT, DK_RST_COUNTER},  {DK_REG_SNAP_DONE_CNT, DK_RST_COUNTER},
+      {DK_REG_SNAP_ABANDON_CNT, DK_RST_COUNTER}, {DK_REG_SNAP_PROMOTE_CNT, DK_RST_COUNTER},
+      {DK_REG_ROLLBACK_CNT, DK_RST_COUNTER},    {DK_REG_FAST_RETRAIN_CNT, DK_RST_COUNTER},
+      {DK_REG_FULL_RETRAIN_CNT, DK_RST_COUNTER}, {DK_REG_ACK_IGNORED_CNT, DK_RST_COUNTER},
   };
   for (const auto& r : resets) {
     char what[64];
@@ -176,6 +277,7 @@ TB_TEST(header_check) {
     b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_MSE)), DK_RST_PAIR_MSE, "pair MSE reset");
     b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_SNR_MARGIN)), DK_RST_PAIR_SNR_MARGIN, "pair SNR_MARGIN reset");
     b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_PHASE)), DK_RST_PAIR_PHASE, "pair PHASE reset");
+    b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_MSE_REF)), DK_RST_PAIR_MSE_REF, "pair MSE_REF reset");
   }
 
   // every RW field holds all ones and reads back within its mask
@@ -187,12 +289,25 @@ TB_TEST(header_check) {
       {DK_REG_AGC_TARGET, DK_AGC_TARGET_MASK}, {DK_REG_IMP_CFG, DK_IMP_CFG_THRESH_MASK}, {DK_REG_IMP_CFG, DK_IMP_CFG_HOLD_MASK},
       {DK_REG_TIM_LIMIT, DK_TIM_LIMIT_MASK}, {DK_REG_MSE_TARGET, DK_MSE_MASK}, {DK_REG_IRQ_ENABLE, DK_IRQ_MASK},
       {DK_REG_COEF_ADDR, DK_COEF_ADDR_WORD_MASK}, {DK_REG_COEF_ADDR, DK_COEF_ADDR_AUTOINC},
+      {DK_REG_ADAPT_CTRL, DK_ADAPT_CTRL_REC_EN}, {DK_REG_CKPT_INJECT, DK_CKPT_INJECT_MASK},
+      {DK_REG_REC_CEIL, DK_REC_CEIL_DIV_SHIFT_MASK}, {DK_REG_REC_DIV, DK_REC_DIV_COUNT_MASK | DK_REC_DIV_REF_SETTLE_MASK},
+      {DK_REG_REC_SAT, DK_REC_SAT_WINDOW_MASK | DK_REC_SAT_LIMIT_MASK},
+      {DK_REG_REC_SNAP, DK_REC_SNAP_INTERVAL_MASK | DK_REC_SNAP_PROBATION_MASK},
+      {DK_REG_REC_VERIFY, DK_REC_VERIFY_VERIFY_MASK | DK_REC_VERIFY_SETTLE_MASK},
+      {DK_REG_REC_RETRAIN, DK_REC_RETRAIN_ACK_TIMEOUT_MASK | DK_REC_RETRAIN_READAPT_MASK},
+      {DK_REG_REC_LIMIT, DK_REC_LIMIT_MASK},
   };
   for (const auto& f : fields) {
     b.write(static_cast<uint16_t>(f.first), f.second);
     const uint32_t seen = b.read(static_cast<uint16_t>(f.first));
     b.check((seen & f.second) == f.second, "field 0x" + std::to_string(f.second) + " of register 0x" + std::to_string(f.first) + " not held");
   }
+  for (const auto& r : {std::make_pair(DK_REG_ADAPT_CTRL, DK_RST_ADAPT_CTRL), std::make_pair(DK_REG_CKPT_INJECT, DK_RST_CKPT_INJECT),
+                        std::make_pair(DK_REG_REC_CEIL, DK_RST_REC_CEIL), std::make_pair(DK_REG_REC_DIV, DK_RST_REC_DIV),
+                        std::make_pair(DK_REG_REC_SAT, DK_RST_REC_SAT), std::make_pair(DK_REG_REC_SNAP, DK_RST_REC_SNAP),
+                        std::make_pair(DK_REG_REC_VERIFY, DK_RST_REC_VERIFY), std::make_pair(DK_REG_REC_RETRAIN, DK_RST_REC_RETRAIN),
+                        std::make_pair(DK_REG_REC_LIMIT, DK_RST_REC_LIMIT)})
+    b.write(static_cast<uint16_t>(r.first), r.second);
   b.write(DK_REG_CTRL, 0);
   b.write(DK_REG_LOOP_STEP, DK_LOOP_STEP_MASK);
   b.write(DK_REG_TIM_STEP, DK_TIM_STEP_MASK);

@@ -279,7 +279,7 @@ struct NewReg {
 
 std::vector<NewReg> new_registers() {
   std::vector<NewReg> r = {
-      {sreg::kAdaptCtrl, 'W', 0x00000000, 0x0000010F},    {sreg::kCancStep, 'W', 0x000A0A07, 0x001F1F1F},
+      {sreg::kAdaptCtrl, 'W', 0x00000000, 0x0000030F},    {sreg::kCancStep, 'W', 0x000A0A07, 0x001F1F1F},
       {sreg::kFfeStep, 'W', 0x00060B08, 0x001F1F1F},      {sreg::kCancStepLive, 'R', 0x000A0A07, 0},
       {sreg::kFfeStepLive, 'R', 0x00060B08, 0},           {sreg::kSchedHold, 'W', 0x08000040, 0xFFFFFFFF},
       {sreg::kSchedSettle, 'W', 0x04000400, 0xFFFFFFFF},  {sreg::kFfeInit, 'W', 0x00004000, 0x000FFFFF},
@@ -326,14 +326,14 @@ static void regs_new(Bench& b) {
   }
 
   // unmapped words beside the new registers
-  for (uint16_t addr : {0x06C, 0x08C, 0x090, 0x0FC, 0x134, 0x138, 0x13C, 0x1F4}) {
+  for (uint16_t addr : {0x06C, 0x0D8, 0x0FC, 0x138, 0x13C, 0x1F8}) {
     b.check(b.apb(false, addr, 0).error, "read of unmapped " + hex(addr) + " without PSLVERR");
     b.check(b.apb(true, addr, 0xFFFFFFFF).error, "write of unmapped " + hex(addr) + " without PSLVERR");
   }
 
-  // interrupt bits 8 and 9
+  // interrupt bits 8 to 17
   b.write(reg::kIrqEnable, 0xFFFFFFFF);
-  b.expect_read(reg::kIrqEnable, 0x3FF, "IRQ_ENABLE written with ones");
+  b.expect_read(reg::kIrqEnable, 0x3FFFF, "IRQ_ENABLE written with ones");
   b.write(reg::kIrqEnable, 0);
 
   // shadowed step sizes: the live copies change at the commit strobe

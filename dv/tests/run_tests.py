@@ -73,6 +73,25 @@ def test_list(long_run=False):
                  "coef_collision_adapt_ap", "sat_update_counts_ap"):
         add(name, build="ap", seed=13)
 
+    # recovery paths at every rate, acknowledge protocol, resets and registers
+    for rate in ("10g", "5g", "2g5"):
+        add(f"recov_paths_{rate}", seed=16, timeout=900)
+    for rate in ("5g", "2g5"):
+        add(f"recov_paths_{rate}_ap", build="ap", seed=16, timeout=900)
+    for name in ("recov_stuck_adc", "recov_ack", "recov_episode_rollback", "recov_sat_divergence", "recov_reset",
+                 "recov_regs"):
+        add(name, seed=16, timeout=600)
+        add(name + "_ap", build="ap", seed=16, timeout=600)
+
+    # recovery from bursts, divergence, checkpoint faults and a rate change in DATA
+    for name in ("burst_recovery", "burst_recovery_valid", "ffe_divergence", "burst_in_snapshot",
+                 "ecc_single_rollback", "ecc_double_rollback", "rate_change_linked", "persistent_fault",
+                 "slow_drift", "snap_start_divergence", "ceiling_26db", "sat_rule_flagged", "recurring_fault",
+                 "recurring_fault_expired"):
+        add(name, seed=21, timeout=600)
+        add(name + "_ap", build="ap", seed=21, timeout=600)
+    add("persistent_fault_latent_ap", build="ap", seed=12, timeout=600)
+
     # adaptation from zero at every length, rate and build
     for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):
         for length in (30, 55, 100):
