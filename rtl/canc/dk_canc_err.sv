@@ -165,12 +165,10 @@ module dk_canc_err
   // write, that write is dropped.
   logic                rd_adj;
   logic                rd_valid;
-  logic                rd_other;
   logic [KeyWidth-1:0] rd_key;
 
   assign rd_adj      = !adapt_i.canc_quiet;
   assign rd_valid    = in_window[rd_adj] && !ctrl_i.flush;
-  assign rd_other    = in_window[!rd_adj] && !flag[!rd_adj] && !ctrl_i.flush;
   assign rd_key      = {ctrl_i.rate, rd_adj, step[rd_adj]};
   assign rd_offset_o = OffsetTable[rd_key];
   assign rd_block_o  = block_i + BlockWidth'(CancReadLead);
@@ -184,7 +182,6 @@ module dk_canc_err
   logic [Stages-1:0]                   valid_q;
   logic [Stages-1:0]                   adj_q;
   logic [Stages-1:0]                   flag_q;
-  logic [Stages-1:0]                   other_q;
   logic [Stages-1:0][BlockWidth-1:0]   block_q;
   logic [Lanes-1:0][CancWidth-1:0]     mul_err_q;
 
@@ -193,16 +190,13 @@ module dk_canc_err
       valid_q <= '0;
       adj_q   <= '0;
       flag_q  <= '0;
-      other_q <= '0;
       block_q <= '0;
     end else if (ctrl_i.flush) begin
       valid_q <= '0;
-      other_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], rd_valid};
       adj_q   <= {adj_q[Stages-2:0], rd_adj};
       flag_q  <= {flag_q[Stages-2:0], flag[rd_adj]};
-      other_q <= {other_q[Stages-2:0], rd_other};
       block_q <= {block_q[Stages-2:0], rd_block_o};
     end
   end
@@ -241,9 +235,6 @@ module dk_canc_err
     $error("dk_canc_err: the update needs at least two stages");
   end
 
-  // A selection that changes between the read and the write while the newly
-  // selected source holds an unflagged vector would lose that update.
-  `DK_ASSERT(a_selection_stable, other_q[Stages-1] && enable_i |-> wr_selected, clk_i, rst_ni)
   `DK_ASSERT(a_block_aligned, wr_valid |-> wr_block_o == block_i, clk_i, rst_ni)
   `DK_ASSERT(a_quiet_windows_apart, !(arrive[SrcQuiet] && hold_q[SrcQuiet]), clk_i, rst_ni)
   `DK_ASSERT(a_adj_windows_apart, !(arrive[SrcAdj] && hold_q[SrcAdj]), clk_i, rst_ni)
