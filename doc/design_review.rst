@@ -34,18 +34,18 @@ The table below lists the findings of the first review.
    * - R2
      - serious
      - A persistent fault diverged, rolled back and diverged again forever. A slow drift was re-baselined at every snapshot.
-     - Reference MSE fixed when DATA settles and only falling, divergence in the verify window or before promotion goes to fast retrain.
-     - Not built yet (supervisor)
+     - Reference MSE fixed when DATA settles and only falling. A divergence in the verify window, before the next promotion or within the episode length of the last rollback goes to fast retrain (Interface Specification, section 15.4).
+     - ``persistent_fault``, ``persistent_fault_latent_ap``, ``slow_drift``, ``recov_episode_rollback``; unit cases ``second_divergence`` and ``episode_limit`` of ``make test-super``
    * - R3
      - serious
      - A divergence starting with a snapshot made the diverged set the valid bank.
      - Snapshots are promoted only after a probation longer than detection plus MSE settling (Interface Specification, section 15.2). The pending state and the bank that stays valid are built in ``dk_ckpt``.
-     - Bank states and commands: ``coincide`` and ``bank_commands`` of ``make test-ckpt``. Probation not built yet (supervisor)
+     - ``snap_start_divergence``; bank states and commands in ``coincide`` and ``bank_commands`` of ``make test-ckpt``; probation in ``snapshot_promote`` and ``probation_discard`` of ``make test-super``
    * - R4
      - serious
      - No divergence baseline before the first snapshot or after a rate change. 10G coefficients kept at 2.5G.
-     - Absolute MSE ceiling. A rate change flushes the delay lines. An unsupported rate is refused. Retrain request and snapshot invalidation belong to the supervisor.
-     - Rate refusal and flush built, ``rate_change``. Retrain request and invalidation not built yet
+     - Absolute MSE ceiling before the reference exists. A rate change outside OFF flushes, takes the step sizes of the new rate, invalidates the snapshots and raises ``full_retrain_o``. An unsupported rate is refused.
+     - ``rate_change``, ``rate_change_data``, ``rate_change_linked``, ``recov_paths_*`` (divergence with no valid bank)
    * - R5
      - serious
      - Direct-form two-symbol precoder loop is 2.4 to 3.0 ns at the slow corner.
@@ -84,13 +84,13 @@ The table below lists the findings of the first review.
    * - R12
      - moderate
      - ``adc_valid_i`` stuck low on one pair froze all loops with no failure reported.
-     - Flags and counters built. The failure rule belongs to the supervisor.
-     - Not built yet (supervisor)
+     - A pair flagged for more than ``FLAG_LIMIT`` strobes is a failure that goes to fast retrain without rollback.
+     - ``recov_stuck_adc``; unit case ``failure`` of ``make test-super``
    * - R13
      - moderate
      - Early, double and missing fast-retrain acknowledges had no outcome.
      - Acknowledge counted only while the request is high. The first drops the request, later ones are ignored and counted. A mode change out of DATA aborts recovery.
-     - Not built yet (supervisor)
+     - ``recov_ack``, ``recov_paths_*``; unit case ``fast_retrain`` of ``make test-super``
    * - R14
      - moderate
      - A duplicate load word stood in for a missing tap.
@@ -99,8 +99,8 @@ The table below lists the findings of the first review.
    * - R15
      - moderate
      - A full-scale impulse burst saturates the FFE and trips the saturation-rate rule.
-     - Saturation events are counted on every sample. Keeping those of flagged samples out of the rule belongs to the supervisor.
-     - Not built yet (supervisor)
+     - Saturation events are counted on every sample, and those reported with a flagged vector stay out of the divergence rule.
+     - ``burst_recovery``, ``burst_recovery_valid``, ``sat_rule_flagged``; unit case ``saturation`` of ``make test-super``
    * - R16
      - moderate
      - Layout of the ap build at reduced taps is still about 570,000 cells.
@@ -126,7 +126,7 @@ against the design as built.
      - serious
      - At 26 dB slicer SNR a diverged FFE raises the folded slicer's MSE only to 1/3 (2.4 dB), below a 3 dB divergence ratio, so the link stays up with random decisions.
      - The absolute MSE ceiling applies at all times, to divergence detection and to snapshot promotion, and its register is limited to 0.28 level squared.
-     - Not built yet (supervisor). Rule in the Interface Specification, section 15. Case in the test plan
+     - ``ceiling_26db``; unit case ``ceiling`` of ``make test-super``
    * - S2
      - moderate
      - Echo and NEXT updates after the FFE are scaled by the FFE response relative to its cursor, which can be negative, so the cancellers drift at those frequencies.

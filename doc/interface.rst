@@ -34,12 +34,9 @@ pair moved on one strobe.
    ap     1        5G 2.5G       1    128        3 x 32     24        48
    =====  =======  ============  ===  =========  =========  ========  ========
 
-The following units are built in this release: ``dk_thp``, ``dk_rxcond``,
-``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_dfe``, ``dk_slicer``,
-``dk_timing``, ``dk_super`` (training schedule and export) and ``dk_regs``.
-The checkpoint store ``dk_ckpt`` is built as a unit (section 14) and not yet
-placed in the top level, and the recovery part of the supervisor is not built
-(section 15).
+The block contains ``dk_thp``, ``dk_rxcond``, ``dk_echo``, ``dk_next``,
+``dk_ffe``, ``dk_dfe``, ``dk_slicer``, ``dk_timing``, ``dk_super`` (training
+schedule, export and recovery), ``dk_ckpt`` and ``dk_regs``.
 
 2 Clock, reset and symbol strobe
 ================================
@@ -790,9 +787,9 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x09C   REC_DIV            RW      0x20000100   [15:0] DIV_COUNT, [31:16] REF_SETTLE
    0x0A0   REC_SAT            RW      0x00400400   [15:0] SAT_WINDOW, [31:16] SAT_LIMIT
    0x0A4   REC_SNAP           RW      0x10000400   [15:0] SNAP_INTERVAL, [31:16] PROBATION
-   0x0A8   REC_VERIFY         RW      0x02000800   [15:0] VERIFY, [31:16] VERIFY_SETTLE
+   0x0A8   REC_VERIFY         RW      0x40000800   [15:0] VERIFY, [31:16] VERIFY_SETTLE
    0x0AC   REC_RETRAIN        RW      0x40001000   [15:0] ACK_TIMEOUT, [31:16] READAPT
-   0x0B0   REC_LIMIT          RW      0x00402000   [15:0] FLAG_LIMIT, [23:16] EPISODE_LIMIT
+   0x0B0   REC_LIMIT          RW      0x00802000   [15:0] FLAG_LIMIT, [23:16] EPISODE_LIMIT
    0x0B4   ECC_CORR_CNT       RW0     0x00000000   [15:0] corrected snapshot words
    0x0B8   ECC_UNCORR_CNT     RW0     0x00000000   [15:0] uncorrectable snapshot words
    0x0BC   SNAP_DONE_CNT      RW0     0x00000000   [15:0] snapshots written
@@ -1489,17 +1486,23 @@ table below. They are live (section 9.4), and every count is in strobes.
    ``SNAP_INTERVAL``  REC_SNAP     1024   Strobes between snapshots
    ``PROBATION``      REC_SNAP     4096   Minimum probation of a snapshot
    ``VERIFY``         REC_VERIFY   2048   Minimum verify window
-   ``VERIFY_SETTLE``  REC_VERIFY   512    Verify strobes before divergence is judged
+   ``VERIFY_SETTLE``  REC_VERIFY   16384  Verify strobes before divergence is judged
    ``ACK_TIMEOUT``    REC_RETRAIN  4096   Strobes in FR_REQ without acknowledge
    ``READAPT``        REC_RETRAIN  16384  Re-adaptation window
    ``FLAG_LIMIT``     REC_LIMIT    8192   Consecutive flagged strobes before failure
-   ``EPISODE_LIMIT``  REC_LIMIT    64     Episode length, units of 256 strobes
+   ``EPISODE_LIMIT``  REC_LIMIT    128    Episode length, units of 256 strobes
    =================  ===========  =====  ==============================================
 
 Every field is 16 bits wide except ``MSE_CEIL`` (13), ``DIV_SHIFT`` (3) and
 ``EPISODE_LIMIT`` (8). A write of ``MSE_CEIL`` above 4588 (0.28 level
 squared) stores 4588, which keeps the ceiling below the 1/3 level squared that
-the modulo slicer reports for random input. A count of 0 acts as 1.
+the modulo slicer reports for random input. Every field but ``MSE_CEIL`` and
+``DIV_SHIFT`` acts as 1 when it is 0, the limits ``SAT_LIMIT`` and
+``FLAG_LIMIT`` included. ``VERIFY_SETTLE`` resets to eight time constants of the
+MSE estimate of section 5.7 in the ap build (2,048 vectors each), because
+after the restore of a diverged set the estimate starts near 1/3 level
+squared. ``EPISODE_LIMIT`` resets to a value that leaves room for a rollback,
+the verify window, a snapshot and its probation.
 
 15.1 Judgement at strobes
 -------------------------
@@ -1542,7 +1545,8 @@ applies before the reference exists and to promotion.
 
 Each pair has an out-of-margin count that increments at every strobe at which
 the pair is out of margin and clears at every other strobe. A divergence is
-declared at a strobe at which some count reaches ``DIV_COUNT``, or at which
+declared at a strobe at which some count reaches ``DIV_COUNT`` (is at or
+above it), or at which
 the saturation cycles collected in the current saturation window exceed
 ``SAT_LIMIT``. Saturation windows are consecutive runs of ``SAT_WINDOW``
 strobes. Collection starts in the cycle after the strobe that enters WATCH
@@ -1562,22 +1566,37 @@ divergence of an episode is one acted on in WATCH with ``X`` clear.
 --------------
 
 In WATCH a snapshot is started (``snap_start``) at a strobe at which all of
-the following hold: the reference is valid, no snapshot runs, no bank is
+the following hold: the reference was valid before the strobe (so the strobe
+that takes it starts no snapshot), no snapshot runs, no bank is
 PENDING, every pair is within margin and no receive flag is set, and at
 least ``SNAP_INTERVAL`` strobes have passed since the entry into WATCH or
 since the strobe that collected the last ``snap_done`` or ``snap_abandon`` or
 issued the last ``promote`` or ``discard``.
 
+The supervisor judges these conditions on what it knows in the strobe cycle.
+A snapshot runs in a strobe cycle that carries its ``snap_start`` command or
+in which ``CKPT_STATUS`` shows a running snapshot (bit 4 covers the cycles
+from the one after the command through the completion or abandon cycle). A
+bank is PENDING when ``CKPT_STATUS`` shows it, or when the strobe collects a
+``snap_done``. A bank is VALID when ``CKPT_STATUS`` shows it.
+
 While a snapshot runs, a strobe in WATCH with a receive flag set or a pair out
 of margin issues ``abandon``. A ``snap_done`` starts the probation of the
-PENDING bank at the strobe that collects it. The probation lasts ``P``
-strobes, ``P`` being the larger of ``PROBATION`` and ``DIV_COUNT + 4096``. A
-strobe of the probation with a receive flag set or a pair out of margin issues
-``discard``. The strobe that ends ``P`` strobes of probation without either
-issues ``promote``, and the episode flag ``X`` clears.
+PENDING bank at the strobe that collects it, which is not itself a probation
+strobe, also when the same strobe issues ``abandon``. The probation lasts
+``P`` strobes, ``P`` being the larger of ``PROBATION`` and
+``DIV_COUNT + 4096``. A probation strobe with a receive flag set or a pair out
+of margin issues ``discard`` and ends the probation. The strobe that ends
+``P`` probation strobes without either issues ``promote``, and the episode
+flag ``X`` clears.
 
-Leaving WATCH for any other state abandons a running snapshot and discards a
-PENDING bank. No snapshot runs outside WATCH.
+Leaving WATCH for ROLLBACK or FR_REQ issues ``abandon`` and ``discard``
+whatever the bank states are, and a probation ends. Commands that find
+nothing to act on do nothing (section 14.4). No snapshot runs outside WATCH.
+
+A window of ``N`` strobes (``REF_SETTLE``, ``SNAP_INTERVAL``, ``P``,
+``VERIFY``, ``ACK_TIMEOUT``, ``READAPT``, ``SAT_WINDOW``) that starts at
+strobe ``s`` ends at strobe ``s + N``, counting strobes only.
 
 15.4 Recovery states
 --------------------
@@ -1591,7 +1610,7 @@ The table below gives the recovery states, their adaptation and their exits.
    Code  State     Adaptation                           Left
    ====  ========  ===================================  ======================================================================================
    0     IDLE      schedule (section 13)                A strobe in DTRK with ``REC_EN`` set: WATCH
-   1     WATCH     schedule                             Divergence: ROLLBACK, or FR_REQ when ``X`` is set or no bank is VALID. Failure: FR_REQ
+   1     WATCH     schedule                             Divergence: ROLLBACK, or FR_REQ with ``X`` set, a recent rollback or no VALID bank. Failure: FR_REQ
    2     ROLLBACK  every loop held, every update off    ``rb_done``: VERIFY. ``rb_uncorrectable`` or ``rb_empty``: FR_REQ
    3     VERIFY    schedule                             End of the window: WATCH. Divergence or failure: FR_REQ
    4     FR_REQ    schedule, ``fr_req_o`` high          Acknowledge: READAPT. ``ACK_TIMEOUT`` strobes: FULL
@@ -1600,19 +1619,26 @@ The table below gives the recovery states, their adaptation and their exits.
    ====  ========  ===================================  ======================================================================================
 
 A strobe that samples a mode other than DATA, a flush, a strobe with
-``REC_EN`` clear, and a strobe in a schedule phase other than DTRK return the
-state to IDLE from any state. The exit issues ``rb_stop``, ``abandon`` and
-``invalidate``, drops ``fr_req_o``, clears ``X`` and invalidates the
-reference.
+``REC_EN`` clear, and a strobe in a schedule phase other than DTRK (the
+registered phase in that cycle) return the state to IDLE from any state. The
+exit from a state other than IDLE issues ``rb_stop``, ``abandon`` and
+``invalidate``, and every exit drops ``fr_req_o``, clears ``X`` and
+invalidates the reference. IDLE is left for WATCH at a strobe whose
+registered phase is DTRK, so WATCH starts one strobe after DTRK.
 
-The entry into ROLLBACK issues ``rb_start`` (with ``discard`` when a bank is
-PENDING) and sets ``X``. Every loop of section 13.2 is held and every
+The entry into ROLLBACK issues ``rb_start`` (with ``abandon`` and ``discard``,
+above) and sets ``X``. Every loop of section 13.2 is held and every
 adaptive update is off from the next cycle until the state is left. VERIFY is
 entered at the strobe that collects ``rb_done`` and lasts the larger of
 ``VERIFY`` and ``VERIFY_SETTLE + DIV_COUNT`` strobes. The out-of-margin counts
-restart at its entry, and divergence is judged only after ``VERIFY_SETTLE``
-strobes of it, so the MSE estimate can fall after the restore. A failure ends
-the window at once. In READAPT the FFE step is ``FFE_START`` and the canceller
+restart at its entry, and both divergence rules are judged only at its
+strobes after the first ``VERIFY_SETTLE``, so the MSE estimate can fall after
+the restore. A count that passed ``DIV_COUNT`` during the settle diverges at
+the first judged strobe, because a count reaches ``DIV_COUNT`` when it is at
+or above it. A failure ends the window at once, also during the settle. A
+divergence at the last strobe of the window wins over the return to WATCH.
+In ROLLBACK the episode limit wins over ``rb_done``, ``rb_uncorrectable`` and
+``rb_empty`` collected at the same strobe. In READAPT the FFE step is ``FFE_START`` and the canceller
 step ``CANC_T`` (plus ``log2 S``), and the other controls are those of DTRK.
 
 ``fr_req_o`` rises at the end of the strobe that enters FR_REQ and falls at the
@@ -1620,7 +1646,8 @@ end of the first cycle in which ``fr_ack_i`` is high while ``fr_req_o`` is
 high. The strobe that collects that acknowledge enters READAPT. Every other
 cycle with ``fr_ack_i`` high is an ignored acknowledge, reported and counted.
 ``ACK_TIMEOUT`` strobes of FR_REQ without an acknowledge enter FULL, and the
-request falls at the same time.
+request falls at the same time. An acknowledge collected at the strobe at
+which the timeout ends wins and enters READAPT.
 
 ``full_retrain_o`` rises at the end of the strobe that enters FULL, and at the
 end of the flush cycle of a rate change while the current mode is not OFF,
@@ -1635,8 +1662,16 @@ promotion and by IDLE, so a divergence after a fast retrain and before the
 next promotion raises ``fr_req_o`` again instead of restoring the older set.
 The episode timer is 0 when ``X`` is set and at the entry into FR_REQ, and
 increments at every strobe in WATCH, ROLLBACK or VERIFY with ``X`` set. The
-strobe at which it reaches ``EPISODE_LIMIT * 256`` enters FR_REQ, and a
-running rollback is stopped (``rb_stop``).
+strobe at which it reaches ``EPISODE_LIMIT * 256`` enters FR_REQ, and in
+ROLLBACK it issues ``rb_stop`` whatever that strobe collected.
+
+A rollback is recent for ``EPISODE_LIMIT * 256`` strobes from the strobe that
+enters ROLLBACK, counted in every state but IDLE, and IDLE ends it. A
+divergence in WATCH while a rollback is recent goes to FR_REQ even when a
+promotion has cleared ``X``. A fault that the restored set does not remove,
+such as a step size programmed too large, can stay quiet through the verify
+window and the next probation, and this rule keeps it from rolling back again
+and again.
 
 At a strobe where several rules hold, the exit to IDLE comes first, then a
 failure, then the episode limit, then a divergence, then the snapshot rules.
@@ -1647,13 +1682,16 @@ failure, then the episode limit, then a divergence, then the snapshot rules.
 The supervisor reports ``promoted`` (a ``promote`` issued), ``rollback`` (the
 entry into ROLLBACK), ``fast_retrain`` (the entry into FR_REQ),
 ``full_retrain`` and ``ack_ignored`` in the cycle
-after their cause, and ``dk_regs`` counts them at its end. ``full_retrain``
+after their cause, also when that cycle is a flush cycle, and ``dk_regs``
+counts them at its end. The events of ``dk_ckpt`` are counted in a flush
+cycle too. ``full_retrain``
 is reported for the entry into FULL and for the flush cycle of a rate change
 outside OFF, also while ``full_retrain_o`` is already high.
 
 From the strobe that declares the first divergence of an episode, the block
 is within ``B`` clocks in WATCH with ``X`` clear, or has raised ``fr_req_o`` or
-``full_retrain_o``, or has left DATA, with::
+``full_retrain_o``, or has returned to IDLE (which includes leaving DATA),
+with::
 
    B = 4 * (EPISODE_LIMIT * 256 + 1) + 8
 

@@ -5,28 +5,22 @@ Disko-DSP Known Issues
 1 Features not built
 ====================
 
-The units below are not built. The outputs that only they drive are held at
-their reset values, as the Interface Specification states in section 15.
+Every unit of the plan is placed in ``dk_dsp``. The table below lists what
+is not built.
 
-.. list-table:: Units not built
+.. list-table:: Not built
    :header-rows: 1
    :widths: 20 80
 
-   * - Unit
+   * - Item
      - Effect
-   * - ``dk_ckpt`` in the top level
-     - ``dk_ckpt`` is built and passes its unit testbench (``make
-       test-ckpt``) but is not placed in ``dk_dsp``. The coefficient bus is
-       driven by ``dk_regs`` alone, and ``CKPT_INJECT``, ``CKPT_STATUS`` and
-       the checkpoint statistics are not in the register map.
-   * - ``dk_super``, recovery part
-     - No divergence detection, rollback or escalation. ``fr_req_o`` stays 0
-       and ``fr_ack_i`` is unused. A rate change flushes the data path and
-       restarts the schedule but raises no retrain request and invalidates no
-       snapshot.
    * - ``make pnr``
      - Not built. ``make synth`` and ``make syn-<unit>`` run synthesis and
        static timing before placement.
+   * - Formal proofs
+     - The supervisor bound of the Interface Specification, section 15.5, is
+       checked by a concurrent assertion in simulation only. No SymbiYosys
+       proof of the bound, the SECDED code or the tap update has been run.
 
 2 Failing tests
 ===============
@@ -121,7 +115,12 @@ weaknesses found by probes and by reasoning.
        holders' address decode through ``dk_regs`` without a register. The
        adaptation controls of ``dk_super`` combine the live registers of
        ``dk_regs`` and the mode of ``dk_timing`` without a register, as the
-       live-register timing of the Interface Specification requires.
+       live-register timing of the Interface Specification requires. The
+       full-retrain set of the recovery supervisor reaches the
+       ``full_retrain_o`` register of ``dk_thp`` in the same cycle, from the
+       MSE registers and the live recovery registers (about 1,040 ps of logic
+       inside ``dk_super`` in ``make syn-super``), because the request rises
+       at the end of the strobe that enters FULL.
    * - Precoder tap 1 over the bus
      - A coefficient-bus write to precoder tap 1 is not range-checked, as the
        Interface Specification states. A value with ``|b1| >= 2`` makes N(z)
@@ -132,9 +131,46 @@ weaknesses found by probes and by reasoning.
        timers, which differ from the reset values: CANC_Q 6, CANC_T 12,
        CANC_D 13, DFE_SHIFT 5, ANNEAL 4096, Q_SETTLE and T_SETTLE 256,
        EXPORT_MSE 0xC00, EXPORT_DWELL 0x800.
-   * - Mutants of the checkpoint
-     - The ``dk_ckpt`` rows run against its unit testbench. The unit is not in
-       the top level, so no top-level test can catch a fault in it yet.
+   * - Mutants of the checkpoint and the recovery supervisor
+     - The ``dk_ckpt`` rows and the ``dk_recov`` rows (``super-004`` to
+       ``super-007``) run against the unit testbenches, which are faster than
+       the top-level recovery tests. Four rows are a small sample of the
+       recovery rules, and each was killed by many cases at once.
+   * - Impulse bursts and the saturation rule
+     - A full-scale 2,000-symbol burst raises no saturation event in DATA on
+       any channel case, because the receive path has headroom for a
+       full-scale ADC input. ``burst_recovery`` therefore cannot show that the
+       saturation rule ignores flagged vectors. ``sat_rule_flagged`` shows it
+       with FFE clamps on missing ADC vectors instead.
+   * - Detection time of a step-size fault
+     - An FFE step committed 16 times too large leaves the MSE only 20 to 40
+       percent above the reference for up to about 9,600 symbols in the ap
+       build before it diverges, so ``persistent_fault`` reports its
+       detection time as a figure and checks only the retrain within the
+       bound. The 4,096-symbol detection target is checked on a corrupted FFE
+       tap (``ffe_divergence``: 586 symbols full, 288 ap).
+   * - Recovery margins and seeds
+     - The 0.5 dB recovery checks run at one seed each in the suite. With
+       adaptation running the MSE of the same run varies by -0.26 to +0.38 dB
+       over seeds 1 to 10 in the model, so the margin to the limit is small.
+       The recovery tests use the 55 m channels at 10G and 5G and the 30 m
+       channel at 2.5G only.
+   * - Recovery reset values
+     - ``VERIFY_SETTLE`` resets to 16,384 strobes because the MSE estimate
+       needs several time constants to fall after a diverged set is
+       restored. The verify window, a snapshot and its probation then take
+       about 24,000 strobes, inside the episode length of 32,768 strobes, but
+       the recovery tests program shorter windows and most of them do not
+       run with the reset values.
+   * - Rollback without a valid bank at the top level
+     - A divergence with no VALID bank goes to FR_REQ without a rollback, so
+       the ``rb_empty`` path of ``dk_ckpt`` is reached only by its unit
+       testbench and by the behavioural store of the ``dk_recov`` bench.
+   * - Unit benches of the recovery supervisor
+     - The ``dk_recov`` unit testbench drives a behavioural stand-in for
+       ``dk_ckpt`` whose snapshot and rollback lengths are programmable, and a
+       simplified schedule. The episode bound assertion sits in ``dk_recov``
+       and is not exercised there against the real store.
    * - Canceller adaptation in DATA at the reset step
      - With ``CANC_D`` at its reset value, an echo tap pushed off its value
        moved back only 632 LSB in a DATA run at 10G, against 137,000 to

@@ -26,7 +26,14 @@ has a unit testbench (``make test-ckpt``) with its own cycle model written from
 the Interface Specification, section 14. It models every coefficient holder of
 the build, with reads answered two cycles after the request, writes landing one
 cycle later and random adaptation updates in between, and compares the bus,
-the events and the status with the model every cycle.
+the events and the status with the model every cycle. The recovery part of
+``dk_super`` (``dk_recov``) has a unit testbench (``make test-super``) with its
+own cycle model of the Interface Specification, section 15, a behavioural
+stand-in for ``dk_ckpt`` and scripted MSE, flag, saturation, timing-loss and
+acknowledge inputs, and compares every output every cycle at every rate of
+both builds. Its self-test (``make test-super-bench``) lets the model stand in
+for the design and requires each of 21 planted faults in a copy of the model
+to be caught.
 
 2 Test list
 ===========
@@ -194,6 +201,81 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
      - Phase word peak, sampling-phase residual against the last slot before
        a 17 codes rms wander (at most a quarter of it) and the FFE centroid
        (at most 0.25 taps) over 400,000 DATA vectors.
+   * - ``recov_paths_10g``, ``_5g``, ``_2g5`` and the ap cases
+     - One run through every recovery path at each rate: divergence with no
+       valid bank to FR_REQ, acknowledge and READAPT back to WATCH, promotion,
+       rollback and VERIFY back to WATCH with the restored words checked,
+       the episode limit, a divergence with ``X`` set, the acknowledge
+       timeout to FULL, ``REC_EN`` cleared, a divergence in the verify
+       window, READAPT ending out of margin, failure by timing loss, and QUIET
+       dropping both requests.
+   * - ``recov_stuck_adc`` (R12)
+     - One pair's ``adc_valid_i`` held low in DATA: ``fr_req_o`` rises in the
+       cycle given by ``FLAG_LIMIT``, with no rollback and the valid bank kept.
+   * - ``recov_ack`` (R13)
+     - Acknowledges before a request, twice, in READAPT and in FULL are
+       ignored and counted. ``fr_req_o`` falls after the first one, FULL comes
+       exactly ``ACK_TIMEOUT`` strobes after a missing one, and a mode change
+       during a rollback stops it with both banks invalidated.
+   * - ``recov_episode_rollback``, ``recov_sat_divergence``
+     - The episode limit during a rollback (``rb_stop``, words already written
+       kept) with a corrected word counted, and a divergence by the saturation
+       rule alone followed by an uncorrectable word that ends the rollback in
+       FR_REQ.
+   * - ``recov_reset``
+     - Resets in mid-snapshot and mid-rollback with an APB access and a
+       coefficient-window read in the first cycle after each, and every
+       recovery register back at its reset value.
+   * - ``recov_regs``, ``header_check``
+     - Reset values, masks, byte strobes, read-only errors, the ``MSE_CEIL``
+       limit, counters, W1C of the new interrupt bits, and the C header
+       against the specification tables.
+   * - ``burst_recovery``, ``burst_recovery_valid`` (R15)
+     - A full-scale 2,000-symbol impulse burst on one pair in DATA, before and
+       with a valid snapshot: the MSE is back within 0.5 dB of its value before
+       the burst 10,000 symbols after it, with no retrain request and no
+       rollback.
+   * - ``ffe_divergence``
+     - An FFE cursor tap written to three quarters of its value: divergence
+       detected within 4,096 symbols, and the MSE within 0.5 dB of its value
+       before the fault 20,000 symbols after it.
+   * - ``burst_in_snapshot``
+     - An impulse burst during a snapshot write abandons it, and the older
+       bank stays valid and is restored by a later rollback.
+   * - ``ecc_single_rollback``, ``ecc_double_rollback``
+     - A single-bit error injected with ``CKPT_INJECT`` is corrected and
+       counted and the rollback completes. A double-bit error ends the
+       rollback at that word and raises ``fr_req_o``.
+   * - ``rate_change_linked`` (R4)
+     - A rate change from 10G to 2.5G in DATA (5G to 2.5G in the ap build):
+       flush, both banks empty, recovery back to IDLE, and ``full_retrain_o``
+       held until QUIET.
+   * - ``persistent_fault``, ``persistent_fault_latent_ap``, ``slow_drift``,
+       ``recurring_fault``, ``recurring_fault_expired`` (R2)
+     - An FFE step committed 16 times too large ends in fast retrain within
+       the bound after one rollback. A slow rise of the noise is detected
+       against a reference that never rises. A second divergence within the
+       episode length of the last rollback raises ``fr_req_o`` after a
+       promotion, and one after it rolls back again.
+   * - ``snap_start_divergence`` (R3)
+     - A divergence that starts with a snapshot write: the snapshot holding the
+       diverged set is never promoted, and the older bank is restored.
+   * - ``ceiling_26db`` (S1)
+     - A diverged FFE on a link at 26 dB slicer SNR whose MSE stays below twice
+       the reference is caught by the ceiling within 4,096 symbols, and no
+       snapshot is promoted.
+   * - ``sat_rule_flagged`` (R15)
+     - FFE clamps on flagged vectors do not trip ``SAT_LIMIT``, and the same
+       clamps on unflagged vectors trip it.
+   * - ``super_*`` (unit)
+     - Every row of the recovery state table, every exit and its commands,
+       the priorities at one strobe, the reference and margin limits, snapshot
+       start, abandon, probation, promotion and discard, saturation windows,
+       the flagged-count failure, the episode limit and the recent-rollback
+       rule, acknowledges, rate-change flushes, counts of 0 and counts beyond
+       16 bits, and seeded random runs with live register changes. Both
+       builds, every rate.
+
 
 3 Mutants
 =========
@@ -201,26 +283,8 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 ``rtl/`` and runs the test the row names. The rows are deliberate test bugs,
 never a switch in the design. They were drawn by ``dv/mutants/draw.sh`` (half
-from control logic) before any run, 33 rows over the eleven units. A row is
+from control logic) before any run, 37 rows over the eleven units. A row is
 killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
 its reason in ``dv/mutants/waivers.tsv``. The target fails on any survivor.
-
-4 Cases for units not yet built
-===============================
-
-The cases below wait for the recovery supervisor and for ``dk_ckpt`` in the
-top level.
-
-* A diverged FFE on a link at 26 dB slicer SNR is detected by the MSE ceiling
-  within 4,096 symbols, and a snapshot taken in that state is not promoted.
-* A persistent fault (an FFE step size 16 times too large) reaches fast
-  retrain within the supervisor bound, and a slow drift is detected.
-* A divergence injected at the start of a snapshot write rolls back to the
-  older bank.
-* A rate change from 10G to 2.5G in DATA raises the full-retrain request and
-  invalidates the snapshots.
-* ``adc_valid_i`` stuck low on one pair, early, double and missing fast-retrain
-  acknowledges, and a 2,000-symbol impulse burst with and before a valid
-  snapshot.

@@ -28,8 +28,14 @@ SystemVerilog for ASAP7.
        +-----------+  holds, enables, steps
        | dk_super  |----------------------------> every adaptive unit
        +-----------+  DFE taps as precoder coefficients --> export stream --> PCS
-       +-----------+  coefficient bus to every holder, configuration, statistics
-  APB <>| dk_regs  |
+            |  ^      MSE, flags, events --> health, recovery --> fr_req_o, full_retrain_o
+   commands v  | events
+       +-----------+  coefficient bus to every holder (APB, rollback, snapshot)
+       |  dk_ckpt  |  two 2048 x 39 SECDED banks
+       +-----------+
+            ^ APB window
+       +-----------+  configuration, statistics, interrupts
+  APB <>|  dk_regs |
        +-----------+
 ```
 
@@ -68,12 +74,18 @@ Built in this release:
   words and timing-loss detection.
 - APB4 registers with shadowed step sizes, an indirect coefficient window,
   statistics counters and interrupts. The C header is `include/dk_regs.h`.
-- Checkpoint store `dk_ckpt` as a unit: two banks of 2048 x 39 bits with a
-  (39,32) SECDED code, bus arbitration (APB, rollback, snapshot), snapshot and
-  rollback engines and error injection, tested by its own unit testbench.
+- Checkpoint store `dk_ckpt`: two banks of 2048 x 39 bits with a (39,32)
+  SECDED code, coefficient-bus arbitration (APB, rollback, snapshot), snapshot
+  and rollback engines and register-controlled error injection.
+- Supervisor (recovery part): a reference MSE that only falls, an absolute
+  ceiling, divergence by MSE ratio or unflagged saturation rate, failure by
+  timing loss or a pair flagged too long, snapshots with probation, rollback
+  with a verify window, fast-retrain request and acknowledge, re-adaptation,
+  full-retrain request, and the episode and recent-rollback limits that bound
+  every episode. A rate change in a mode other than OFF invalidates the
+  snapshots and raises the full-retrain request.
 
-Not built yet: `dk_ckpt` in the top level and the recovery part of the
-supervisor (see `doc/known_issues.rst`).
+Not built: `make pnr` and the formal proofs (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -95,9 +107,9 @@ suite on half the cores each.
 |--------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make test` | Model self-checks, the `dk_thp` and `dk_ckpt` unit cases, the `dk_ckpt` bench self-test and the top-level tests, every output compared with the bit-exact model |
+| `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
 | `make test-long` | Longer runs of the same tests and the long adaptation runs |
-| `make mutants` | Runs the mutant table (deliberate test bugs, 33 rows), each mutant on a copy of `rtl/` |
+| `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
 
@@ -130,7 +142,12 @@ through the same schedule on the same channel.
 | Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms, FFE centroid unmoved | at most 25 % of the wander | `make test-long` |
 | Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.104 dB full, 0.101 dB ap (was 0.4 to 0.5 dB) | test limit 0.1 dB | `make test-thp` (known failure) |
 | Timing loop end offset from the channel's sampling phase (`tim_converge`, `tim_converge_slave`) | at most 0.13 codes | at most 2 codes | `make test` |
-| Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % | `make test` |
+| Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % |
+| MSE 10,000 symbols after a full-scale 2,000-symbol burst on one pair, no retrain request (`burst_recovery`, `burst_recovery_valid`, full and ap) | -0.08 to +0.14 dB from its value before the burst | within 0.5 dB | `make test` |
+| Detection of a corrupted FFE tap (`ffe_divergence`) | 586 symbols full, 288 ap | within 4,096 symbols | `make test` |
+| MSE 20,000 symbols after the same fault, rolled back (`ffe_divergence`) | +0.14 dB full, 0.00 dB ap | within 0.5 dB | `make test` |
+| Divergence at 26 dB slicer SNR caught by the ceiling (`ceiling_26db`) | 2,209 symbols full, 2,284 ap, no promotion | within 4,096 symbols | `make test` |
+| Persistent fault (FFE step 16 times too large) to the fast-retrain request, one rollback (`persistent_fault`) | 18,295 clocks full, 17,886 ap | within the bound, 131,084 clocks | `make test` | `make test` |
 
 The table below gives the same adaptive measurements in the ap build.
 
@@ -157,8 +174,8 @@ measured each figure is given.
 | `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
-| `dk_regs` | 8,050 | +1,285 ps | strobe input to the coefficient bus request | `make syn-regs` |
-| `dk_super` | 7,532 | +1,149 ps | `cfg_i` to the canceller step output | `make syn-super` |
+| `dk_super` (with the recovery part) | 13,842 | +464 ps | recovery configuration to the full-retrain set output | `make syn-super` |
+| `dk_regs` | 10,145 | +1,239 ps | `ctrl_i` to the coefficient bus request | `make syn-regs` |
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
 | `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,589 | +1,088 ps | `ctrl_i` (mode change) to the bus request output | `make syn-ckpt` |
 
@@ -176,4 +193,6 @@ made before their carry-save reducer and round-robin checker became shared
 modules. The reducer was proven equal to the old trees by induction, and the
 checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
-and 176,470 cells at +407 ps, and `dk_ckpt` in the ap build +1,125 ps.
+and 176,470 cells at +407 ps, `dk_ckpt` in the ap build +1,125 ps, `dk_super`
+in the ap build 13,872 cells at +451 ps and `dk_regs` in the ap build 10,100
+cells at +1,244 ps.
