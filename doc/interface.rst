@@ -1083,14 +1083,17 @@ canceller ``j``), with ``x_q[m] = 0`` for symbols sent before the last reset or
 flush, and ``Sc`` the canceller step shift. The update is made when the
 canceller is enabled in cycle ``t``, the error vector comes from the selected
 source and is not flagged. The source selection is also read in cycle
-``t - 2``, and an update whose selection changes in between is not made. The
+``t - 2``, when the regressor is read, and an update whose selection in cycle
+``t - 2`` differs from that in cycle ``t`` is not made. The
 selection follows the mode, and the first error vector of a new mode arrives
-at least nine cycles after the change, so this rule never drops an update of
-the schedule. The echo canceller and the three NEXT cancellers
+at least nine cycles after the change, so with ``SCHED_EN`` set this rule
+never drops an update of the schedule. The echo canceller and the three NEXT cancellers
 of a pair use the same error vector and the same block index.
 
 Every tap of an enabled canceller is therefore updated within eight clocks
-whenever error vectors keep arriving unflagged, at every rate. Because each
+whenever error vectors keep arriving unflagged and the selection holds, at
+every rate. With ``SCHED_EN`` clear a mode change into or out of QUIET drops
+the updates written within two cycles of it. Because each
 error vector is applied ``S`` times, the supervisor adds ``log2 S`` to the
 programmed step shift (section 13.2), so that the adaptation per symbol is the
 same at every rate of a build.

@@ -229,13 +229,19 @@ void Model::State::stage_adjoint_arrival(const RxVector& v) {
 // ============================================================================
 
 void Model::State::canceller_updates() {
-  DataAdapt& a = adapt_path;
+  DataAdapt&   a   = adapt_path;
+  const Adapt& ctl = super.adapt;
+
+  // the regressor was read under the selection of cycle t - 2
+  const bool selection_held = (a.quiet_sel_2 == ctl.canc_quiet);
+  a.quiet_sel_2 = a.quiet_sel_1;
+  a.quiet_sel_1 = ctl.canc_quiet;
+
   if (flush_now) {
     a.canc_count = 0;
     return;
   }
 
-  const Adapt& ctl    = super.adapt;
   const int    period = strobe_period(rate);
   const int    block  = int(cycle & 7);
   const int    offset = history_offset(rate);
@@ -243,7 +249,7 @@ void Model::State::canceller_updates() {
   for (int i = 0; i < a.canc_count; ++i) {
     const CancError& e = a.canc[i];
     if (cycle < e.arrival + 2 || cycle > e.arrival + period + 1) continue;
-    if (e.quiet != ctl.canc_quiet) continue;
+    if (e.quiet != ctl.canc_quiet || !selection_held) continue;
 
     for (int p = 0; p < kPairs; ++p) {
       if (e.flagged[p]) continue;

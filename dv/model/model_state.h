@@ -341,6 +341,10 @@ struct DataAdapt {
   CancError canc[kCancSlots];
   int       canc_count;
 
+  // canceller source selection one and two cycles back
+  bool      quiet_sel_1;
+  bool      quiet_sel_2;
+
   // update saturations reported in the next cycle, bit per pair
   uint8_t   sat_echo;
   uint8_t   sat_next;

@@ -45,6 +45,7 @@ def test_list(long_run=False):
     add("canc_manual_modes", seed=6)
     add("canc_manual_modes_2g5", seed=6)
     add("canc_clamp_limits", seed=6)
+    add("canc_quiet_blip", seed=5, timeout=600)
     add("canc_rates_ap", build="ap", seed=6)
     for name in ("adc_missing", "adc_offstrobe", "underrun", "load_faults", "load_in_data", "apb_unmapped"):
         add(name, seed=7)

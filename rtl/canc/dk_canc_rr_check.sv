@@ -34,9 +34,10 @@ module dk_canc_rr_check
   input  logic [BlockWidth-1:0] upd_block_i
 );
 
-  // While the canceller is enabled and the selected source keeps delivering
-  // unflagged error vectors, seen at the ports, every block is written within
-  // eight clocks.
+  // While the canceller is enabled, the selection holds and the selected source
+  // keeps delivering unflagged error vectors, seen at the ports, every block is
+  // written within eight clocks. A write whose selection changed since its read
+  // is dropped by design, so a change restarts the run.
   localparam int unsigned LineDepth = 6;
   localparam int unsigned AgeWidth  = 4;
 
@@ -47,6 +48,15 @@ module dk_canc_rr_check
   logic                 quiet_seen_q;
   logic [LineDepth-1:0] quiet_line_q;
   logic [LineDepth-1:0] adj_line_q;
+  logic [1:0]           sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else begin
+      sel_q <= {sel_q[0], quiet_sel_i};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,7 +91,8 @@ module dk_canc_rr_check
   // bit d - 1 of a line is an arrival d clocks ago, written d = 2 .. S + 1
   assign window_mask = LineDepth'(((1 << (1 << strobe_shift(rate_i, ApBuild))) - 1) << 1);
   assign source_line = quiet_sel_i ? quiet_line_q : adj_line_q;
-  assign fed         = enable_i && !flush_i && (|(source_line & window_mask));
+  assign fed         = enable_i && !flush_i && (sel_q == {2{quiet_sel_i}})
+                    && (|(source_line & window_mask));
   assign run_now     = !fed ? '0 : (run_q == '1) ? run_q : run_q + 1'b1;
 
   for (genvar b = 0; b < CancBlocks; b++) begin : g_age
