@@ -190,11 +190,10 @@ weaknesses found by probes and by reasoning.
        from ``make syn-<unit>`` only (README) and the ap build has none apart
        from ``dk_ckpt``.
    * - CI time
-     - ``.ci/run`` took 37 minutes on a clean clone on an 8-core machine
-       while one synthesis run shared it, against about ten minutes asked.
-       The top-level harness builds (about 12 minutes), the adaptive tests
-       (up to 3.5 minutes each) and the 33 mutant rows beside the suite take
-       most of it.
+     - ``.ci/run`` took 43 minutes on a clean clone on an 8-core machine,
+       against about ten minutes asked. The top-level harness builds (about
+       12 minutes), the adaptive tests (up to 3.5 minutes each) and the 37
+       mutant rows beside the suite take most of it.
    * - Timing not measured
      - Placement, routing, the fast corner and hold have not been run. The
        synthesis figures of the README are taken before placement with ideal

@@ -201,6 +201,11 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
      - Phase word peak, sampling-phase residual against the last slot before
        a 17 codes rms wander (at most a quarter of it) and the FFE centroid
        (at most 0.25 taps) over 400,000 DATA vectors.
+   * - ``canc_quiet_blip``
+     - Ten QUIET excursions of one or two strobes in DATA with the cancellers
+       adapting and ``SCHED_EN`` clear, each one clock later than the one
+       before, so the updates dropped on a selection change fall on every
+       round-robin block. The schedule returns to HOLD and then DTRK.
    * - ``recov_paths_10g``, ``_5g``, ``_2g5`` and the ap cases
      - One run through every recovery path at each rate: divergence with no
        valid bank to FR_REQ, acknowledge and READAPT back to WATCH, promotion,

@@ -28,7 +28,8 @@ endif
 TB_MODEL_SRCS := $(if $(MODEL_SRCS),$(foreach s,$(MODEL_SRCS),$(if $(filter /%,$(s)),$(s),$(TB_ROOT)/$(s))),$(wildcard $(TB_ROOT)/dv/model/*.cpp))
 
 TB_SRCS := $(wildcard $(TB_DIR)/*.cpp)
-TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(TB_ROOT)/dv/model/*.h) $(TB_ROOT)/include/dk_regs.h
+TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(TB_ROOT)/dv/model/*.h) $(wildcard $(TB_ROOT)/dv/unit/ckpt/*.h) \
+           $(TB_ROOT)/include/dk_regs.h
 
 # ccache, when present, keeps the harness and unchanged modules across
 # mutant builds
