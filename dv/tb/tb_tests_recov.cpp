@@ -10,64 +10,17 @@
 #include <string>
 
 #include "tb_regmap.h"
+#include "tb_super.h"
 #include "tb_tests.h"
 
 namespace tb {
 namespace {
 
-// ============================================================================
-// Checkpoint and recovery registers
-// ============================================================================
-
-namespace rr {
-
-constexpr uint16_t kAdaptCtrl      = 0x034;
-constexpr uint16_t kFfeStep        = 0x03C;
-constexpr uint16_t kFfeStepLive    = 0x05C;
-constexpr uint16_t kCkptStatus     = 0x08C;
-constexpr uint16_t kCkptInject     = 0x090;
-constexpr uint16_t kRecStatus      = 0x094;
-constexpr uint16_t kRecCeil        = 0x098;
-constexpr uint16_t kRecDiv         = 0x09C;
-constexpr uint16_t kRecSat         = 0x0A0;
-constexpr uint16_t kRecSnap        = 0x0A4;
-constexpr uint16_t kRecVerify      = 0x0A8;
-constexpr uint16_t kRecRetrain     = 0x0AC;
-constexpr uint16_t kRecLimit       = 0x0B0;
-constexpr uint16_t kEccCorrCnt     = 0x0B4;
-constexpr uint16_t kEccUncorrCnt   = 0x0B8;
-constexpr uint16_t kSnapDoneCnt    = 0x0BC;
-constexpr uint16_t kSnapAbandonCnt = 0x0C0;
-constexpr uint16_t kSnapPromoteCnt = 0x0C4;
-constexpr uint16_t kRollbackCnt    = 0x0C8;
-constexpr uint16_t kFastRetrainCnt = 0x0CC;
-constexpr uint16_t kFullRetrainCnt = 0x0D0;
-constexpr uint16_t kMseRef         = 0x34;   // pair register
-constexpr uint16_t kSatDfe         = 0x30;   // pair register
-
-constexpr uint32_t kEchoEn  = 1u << 0;
-constexpr uint32_t kNextEn  = 1u << 1;
-constexpr uint32_t kFfeEn   = 1u << 2;
-constexpr uint32_t kSchedEn = 1u << 8;
-constexpr uint32_t kRecEn   = 1u << 9;
-
-constexpr uint32_t kIrqEccCorrected   = 1u << 10;
-constexpr uint32_t kIrqEccUncorrected = 1u << 11;
-constexpr uint32_t kIrqSnapAbandoned  = 1u << 13;
-constexpr uint32_t kIrqRollback       = 1u << 14;
-constexpr uint32_t kIrqFastRetrain    = 1u << 15;
-constexpr uint32_t kIrqFullRetrain    = 1u << 16;
-constexpr uint32_t kIrqAll            = 0x3FFFF;
-
+// STATUS full-retrain request
 constexpr uint32_t kStatusFullRetrain = 1u << 8;
-constexpr uint32_t kSnapRunning       = 1u << 4;   // CKPT_STATUS
-constexpr uint32_t kEpisode           = 1u << 3;   // REC_STATUS
-constexpr uint32_t kRefValid          = 1u << 4;   // REC_STATUS
 
-enum State { kIdle = 0, kWatch, kRollback, kVerify, kFrReq, kReadapt, kFull };
-enum Bank { kEmpty = 0, kPending = 1, kValid = 2 };
-
-}  // namespace rr
+using reg::bank_state;
+using reg::rec_state;
 
 // ============================================================================
 // Helpers
@@ -87,12 +40,10 @@ int fast_rate() { return kApBuild ? k5G : k10G; }
 
 double symbols_per_clock(int rate) { return static_cast<double>(kLanes) / strobe_period(rate); }
 
-int rec_state(uint32_t status) { return static_cast<int>(status & 7u); }
-int bank_state(uint32_t status, int bank) { return static_cast<int>((status >> (2 * bank)) & 3u); }
 
 int valid_bank(uint32_t status) {
   for (int bank = 0; bank < 2; ++bank)
-    if (bank_state(status, bank) == rr::kValid) return bank;
+    if (bank_state(status, bank) == reg::kBankValid) return bank;
   return -1;
 }
 
@@ -105,7 +56,7 @@ std::string hex(uint32_t v) {
 }
 
 uint32_t mse_reg(Bench& b, int p) { return b.read(reg::pair_base(p) + reg::kMse) & 0xFFFFFF; }
-uint32_t ref_reg(Bench& b, int p) { return b.read(reg::pair_base(p) + rr::kMseRef) & 0xFFFFFF; }
+uint32_t ref_reg(Bench& b, int p) { return b.read(reg::pair_base(p) + reg::kMseRef) & 0xFFFFFF; }
 int32_t coef_signed(Bench& b, uint32_t word) { return static_cast<int32_t>(b.coef_read(word)); }
 
 // slicer error power of DATA vectors in [first_slot, last_slot), units 2^-14 level squared
@@ -148,13 +99,13 @@ struct RecSettings {
 };
 
 void program_recovery(Bench& b, const RecSettings& s) {
-  b.write(rr::kRecCeil, (s.div_shift << 16) | s.ceil);
-  b.write(rr::kRecDiv, (s.ref_settle << 16) | s.div_count);
-  b.write(rr::kRecSat, (s.sat_limit << 16) | s.sat_window);
-  b.write(rr::kRecSnap, (s.probation << 16) | s.snap_interval);
-  b.write(rr::kRecVerify, (s.verify_settle << 16) | s.verify);
-  b.write(rr::kRecRetrain, (s.readapt << 16) | s.ack_timeout);
-  b.write(rr::kRecLimit, (s.episode_limit << 16) | s.flag_limit);
+  b.write(reg::kRecCeil, (s.div_shift << 16) | s.ceil);
+  b.write(reg::kRecDiv, (s.ref_settle << 16) | s.div_count);
+  b.write(reg::kRecSat, (s.sat_limit << 16) | s.sat_window);
+  b.write(reg::kRecSnap, (s.probation << 16) | s.snap_interval);
+  b.write(reg::kRecVerify, (s.verify_settle << 16) | s.verify);
+  b.write(reg::kRecRetrain, (s.readapt << 16) | s.ack_timeout);
+  b.write(reg::kRecLimit, (s.episode_limit << 16) | s.flag_limit);
 }
 
 // The first vectors of DATA leave the MSE estimate well above its steady
@@ -163,7 +114,7 @@ struct LinkSetup {
   int length = 55;
   int rate = fast_rate();
   bool noisy = true;
-  uint32_t adapt = rr::kSchedEn | rr::kEchoEn | rr::kNextEn | rr::kFfeEn;
+  uint32_t adapt = sreg::kSchedEn | sreg::kEchoEn | sreg::kNextEn | sreg::kFfeEn;
   uint64_t settle = kMseSettle;
 };
 
@@ -177,11 +128,11 @@ CaseFile link_up(Bench& b, const LinkSetup& l, const RecSettings& s, const std::
   b.coef_load_case(c, kApBuild);
   b.write(reg::kImpCfg, (64u << 16) | 511u);
   program_recovery(b, s);
-  b.write(rr::kAdaptCtrl, l.adapt);
+  b.write(reg::kAdaptCtrl, l.adapt);
   enter_data(b, c, true);
   b.run_strobes(l.settle);
   if (before_rec) before_rec();
-  b.write(rr::kAdaptCtrl, l.adapt | rr::kRecEn);
+  b.write(reg::kAdaptCtrl, l.adapt | reg::kRecEn);
   return c;
 }
 
@@ -243,7 +194,7 @@ void watch_ports(Bench& b, PortLog& log) {
 // only the given interrupt sources reach irq_o, with their status cleared
 void irq_only(Bench& b, PortLog& log, uint32_t bits) {
   b.write(reg::kIrqEnable, bits);
-  b.write(reg::kIrqStatus, rr::kIrqAll);
+  b.write(reg::kIrqStatus, reg::kIrqAll);
   b.run(4);
   log.arm();
 }
@@ -298,7 +249,7 @@ struct PairCounts {
 
 PairCounts pair_counts(Bench& b, int p) {
   PairCounts c;
-  for (uint16_t r : {reg::kSatCond, reg::kSatEcho, reg::kSatNext, reg::kSatFfe, rr::kSatDfe})
+  for (uint16_t r : {reg::kSatCond, reg::kSatEcho, reg::kSatNext, reg::kSatFfe, sreg::kSatDfe})
     c.sat += read_counter(b, reg::pair_base(p) + r);
   c.imp = read_counter(b, reg::pair_base(p) + reg::kImpCnt);
   c.clip = read_counter(b, reg::pair_base(p) + reg::kClipCnt);
@@ -308,8 +259,8 @@ PairCounts pair_counts(Bench& b, int p) {
 void expect_no_retrain(Bench& b, const PortLog& log) {
   b.check(log.fr_req < 0, "fr_req_o rose at cycle " + std::to_string(log.fr_req));
   b.check(log.full_retrain < 0, "full_retrain_o rose at cycle " + std::to_string(log.full_retrain));
-  b.check(read_counter(b, rr::kFastRetrainCnt) == 0, "FAST_RETRAIN_CNT not 0");
-  b.check(read_counter(b, rr::kFullRetrainCnt) == 0, "FULL_RETRAIN_CNT not 0");
+  b.check(read_counter(b, reg::kFastRetrainCnt) == 0, "FAST_RETRAIN_CNT not 0");
+  b.check(read_counter(b, reg::kFullRetrainCnt) == 0, "FULL_RETRAIN_CNT not 0");
 }
 
 }  // namespace
@@ -330,13 +281,13 @@ static void burst_run(Bench& b, bool with_bank) {
   watch_ports(b, log);
 
   if (with_bank) {
-    wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
+    wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
   } else {
-    wait_count(b, rr::kSnapDoneCnt, 1, 8000, "first snapshot");
+    wait_count(b, reg::kSnapDoneCnt, 1, 8000, "first snapshot");
     b.run_strobes(256);
-    b.check(read_counter(b, rr::kSnapPromoteCnt) == 0, "first snapshot promoted before the burst");
+    b.check(read_counter(b, reg::kSnapPromoteCnt) == 0, "first snapshot promoted before the burst");
   }
-  const uint32_t ckpt_before = b.read(rr::kCkptStatus);
+  const uint32_t ckpt_before = b.read(reg::kCkptStatus);
   b.check(with_bank == (valid_bank(ckpt_before) >= 0), "CKPT_STATUS " + hex(ckpt_before) + " before the burst");
 
   Burst burst;
@@ -346,16 +297,16 @@ static void burst_run(Bench& b, bool with_bank) {
   const int64_t pre_last = b.last_slot();
   const double port_pre = port_mse(b, p, pre_last - 4096 / kLanes, pre_last);
   const uint32_t reg_pre = mse_reg(b, p);
-  const uint32_t abandons_pre = read_counter(b, rr::kSnapAbandonCnt);
+  const uint32_t abandons_pre = read_counter(b, reg::kSnapAbandonCnt);
 
   fire_burst(b, burst);
   b.run_strobes(64);
-  const uint32_t ckpt_after = b.read(rr::kCkptStatus);
+  const uint32_t ckpt_after = b.read(reg::kCkptStatus);
   if (!with_bank) {
     // the flagged strobes of the probation discard the pending set
-    b.check(bank_state(ckpt_after, 0) != rr::kPending && bank_state(ckpt_after, 1) != rr::kPending,
+    b.check(bank_state(ckpt_after, 0) != reg::kBankPending && bank_state(ckpt_after, 1) != reg::kBankPending,
             "the pending set survived the burst, CKPT_STATUS " + hex(ckpt_after));
-    b.check(read_counter(b, rr::kSnapPromoteCnt) == 0, "a set was promoted across the burst");
+    b.check(read_counter(b, reg::kSnapPromoteCnt) == 0, "a set was promoted across the burst");
   }
   const int64_t end_slot = burst.last_slot();
   const int64_t mark = end_slot + 10000 / kLanes;
@@ -372,7 +323,7 @@ static void burst_run(Bench& b, bool with_bank) {
   b.figure("mse_reg_post", reg_post, "2^-14 level^2");
   b.figure("mse_reg_change", db(reg_post, reg_pre), "dB");
   b.figure("mse_port_change", db(port_post, port_pre), "dB");
-  b.figure("snap_abandoned", read_counter(b, rr::kSnapAbandonCnt) - abandons_pre, "");
+  b.figure("snap_abandoned", read_counter(b, reg::kSnapAbandonCnt) - abandons_pre, "");
   if (after.sat == before.sat)
     b.note("the burst raised no saturation event, so the exclusion of flagged vectors from the saturation rule is not exercised here");
 
@@ -383,11 +334,11 @@ static void burst_run(Bench& b, bool with_bank) {
   b.check(std::fabs(db(port_post, port_pre)) <= 0.5, "slicer error power at the port " + std::to_string(db(port_post, port_pre)) +
                                                          " dB from its value before the burst");
   expect_no_retrain(b, log);
-  b.check(read_counter(b, rr::kRollbackCnt) == 0, "ROLLBACK_CNT not 0 after the burst");
-  const uint32_t status = b.read(rr::kRecStatus);
-  b.check(rec_state(status) == rr::kWatch, "REC_STATUS " + hex(status) + " after the burst, expected WATCH");
+  b.check(read_counter(b, reg::kRollbackCnt) == 0, "ROLLBACK_CNT not 0 after the burst");
+  const uint32_t status = b.read(reg::kRecStatus);
+  b.check(rec_state(status) == reg::kStateWatch, "REC_STATUS " + hex(status) + " after the burst, expected WATCH");
   if (with_bank) {
-    const uint32_t ckpt = b.read(rr::kCkptStatus);
+    const uint32_t ckpt = b.read(reg::kCkptStatus);
     b.check(valid_bank(ckpt) >= 0, "no VALID bank after the burst, CKPT_STATUS " + hex(ckpt));
   }
 }
@@ -432,22 +383,22 @@ TB_TEST(ffe_divergence) {
   link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
+  wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
 
   const int p = 0;
   const int64_t pre_last = b.last_slot();
   const double port_pre = port_mse(b, p, pre_last - 4096 / kLanes, pre_last);
   const uint32_t reg_pre = mse_reg(b, p);
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   const Injection inj = corrupt_cursor(b, p);
   const double spc = symbols_per_clock(l.rate);
 
   run_until(b, [&] { return log.irq >= 0; }, static_cast<uint64_t>(65536 / spc), "ROLLBACK interrupt");
   const double detect = detection_symbols(log, inj, l.rate);
-  const uint32_t status = b.read(rr::kRecStatus);
-  b.check(rec_state(status) == rr::kRollback || rec_state(status) == rr::kVerify,
+  const uint32_t status = b.read(reg::kRecStatus);
+  b.check(rec_state(status) == reg::kStateRollback || rec_state(status) == reg::kStateVerify,
           "REC_STATUS " + hex(status) + " after the ROLLBACK interrupt");
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1 after the interrupt");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1 after the interrupt");
 
   const int64_t mark_cycle = inj.cycle + static_cast<int64_t>(20000 / spc);
   run_until(b, [&] { return static_cast<int64_t>(b.cycle) >= mark_cycle; }, static_cast<uint64_t>(30000 / spc), "20,000 symbols");
@@ -470,15 +421,15 @@ TB_TEST(ffe_divergence) {
                                                          " dB from its value before the injection");
 
   // the window ends in WATCH, and the next promotion closes the episode
-  const uint32_t promoted = read_counter(b, rr::kSnapPromoteCnt);
-  wait_reg(b, rr::kRecStatus, [](uint32_t v) { return rec_state(v) != rr::kVerify && rec_state(v) != rr::kRollback; },
+  const uint32_t promoted = read_counter(b, reg::kSnapPromoteCnt);
+  wait_reg(b, reg::kRecStatus, [](uint32_t v) { return rec_state(v) != reg::kStateVerify && rec_state(v) != reg::kStateRollback; },
            s.verify_settle + s.div_count + 4096, "end of the verify window");
-  const uint32_t end_status = b.read(rr::kRecStatus);
-  b.check(rec_state(end_status) == rr::kWatch, "REC_STATUS " + hex(end_status) + " after the verify window, expected WATCH");
-  wait_count(b, rr::kSnapPromoteCnt, promoted + 1, 16384, "promotion after the rollback");
-  const uint32_t closed = b.read(rr::kRecStatus);
-  b.check(rec_state(closed) == rr::kWatch && !(closed & rr::kEpisode), "REC_STATUS " + hex(closed) + " after the promotion");
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1 at the end");
+  const uint32_t end_status = b.read(reg::kRecStatus);
+  b.check(rec_state(end_status) == reg::kStateWatch, "REC_STATUS " + hex(end_status) + " after the verify window, expected WATCH");
+  wait_count(b, reg::kSnapPromoteCnt, promoted + 1, 16384, "promotion after the rollback");
+  const uint32_t closed = b.read(reg::kRecStatus);
+  b.check(rec_state(closed) == reg::kStateWatch && !(closed & reg::kRecEpisode), "REC_STATUS " + hex(closed) + " after the promotion");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1 at the end");
   expect_no_retrain(b, log);
 }
 
@@ -492,25 +443,25 @@ TB_TEST(ffe_divergence) {
 // the marker.
 TB_TEST(burst_in_snapshot) {
   LinkSetup l;
-  l.adapt = rr::kSchedEn;
+  l.adapt = sreg::kSchedEn;
   RecSettings s;
   link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion", 16);
-  const uint32_t ckpt_promoted = b.read(rr::kCkptStatus);
+  wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion", 16);
+  const uint32_t ckpt_promoted = b.read(reg::kCkptStatus);
   const int bank = valid_bank(ckpt_promoted);
   b.check(bank >= 0, "no VALID bank after the promotion, CKPT_STATUS " + hex(ckpt_promoted));
-  b.check(!(ckpt_promoted & rr::kSnapRunning), "snapshot running right after the promotion");
+  b.check(!(ckpt_promoted & reg::kCkptSnapRunning), "snapshot running right after the promotion");
 
   const uint32_t marker_word = reg::echo_word(2, kEchoTaps - 3);
   const int32_t marker_old = coef_signed(b, marker_word);
   b.coef_write(marker_word, static_cast<uint32_t>(marker_old + 4096));
-  const uint32_t abandons = read_counter(b, rr::kSnapAbandonCnt);
+  const uint32_t abandons = read_counter(b, reg::kSnapAbandonCnt);
 
   // the next snapshot, polled closely so the burst meets it early
-  irq_only(b, log, rr::kIrqSnapAbandoned);
-  wait_reg(b, rr::kCkptStatus, [](uint32_t v) { return (v & rr::kSnapRunning) != 0; }, 4 * s.snap_interval, "second snapshot", 1);
+  irq_only(b, log, reg::kIrqSnapAbandoned);
+  wait_reg(b, reg::kCkptStatus, [](uint32_t v) { return (v & reg::kCkptSnapRunning) != 0; }, 4 * s.snap_interval, "second snapshot", 1);
   Burst burst;
   burst.pair = 3;
   install_burst(b, burst);
@@ -518,23 +469,23 @@ TB_TEST(burst_in_snapshot) {
   fire_burst(b, burst);
   b.run_strobes(256);
 
-  const uint32_t ckpt = b.read(rr::kCkptStatus);
+  const uint32_t ckpt = b.read(reg::kCkptStatus);
   b.figure("abandon_irq_after_burst_start", static_cast<double>(log.irq - burst_cycle), "cycles");
   b.check(log.irq >= 0, "no SNAP_ABANDONED interrupt");
-  b.check(read_counter(b, rr::kSnapAbandonCnt) == abandons + 1, "SNAP_ABANDON_CNT not incremented once by the burst");
-  b.check(bank_state(ckpt, bank) == rr::kValid, "bank " + std::to_string(bank) + " not VALID after the abandon, CKPT_STATUS " + hex(ckpt));
-  b.check(bank_state(ckpt, 1 - bank) != rr::kValid, "CKPT_STATUS " + hex(ckpt) + " after the abandon");
+  b.check(read_counter(b, reg::kSnapAbandonCnt) == abandons + 1, "SNAP_ABANDON_CNT not incremented once by the burst");
+  b.check(bank_state(ckpt, bank) == reg::kBankValid, "bank " + std::to_string(bank) + " not VALID after the abandon, CKPT_STATUS " + hex(ckpt));
+  b.check(bank_state(ckpt, 1 - bank) != reg::kBankValid, "CKPT_STATUS " + hex(ckpt) + " after the abandon");
 
   // a divergence now restores the older bank, without the marker
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   const Injection inj = corrupt_cursor(b, 0);
   run_until(b, [&] { return log.irq >= 0; }, 8192, "ROLLBACK interrupt");
-  wait_reg(b, rr::kRecStatus, [](uint32_t v) { return rec_state(v) != rr::kRollback && rec_state(v) != rr::kWatch; },
+  wait_reg(b, reg::kRecStatus, [](uint32_t v) { return rec_state(v) != reg::kStateRollback && rec_state(v) != reg::kStateWatch; },
            8192, "end of the rollback");
   const int32_t marker_now = coef_signed(b, marker_word);
   const int32_t cursor_now = coef_signed(b, reg::ffe_word(0, 6));
   b.figure("detection", detection_symbols(log, inj, l.rate), "symbols");
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
   b.check(marker_now == marker_old, "marker tap " + std::to_string(marker_now) + " after the rollback, the VALID bank holds " +
                                         std::to_string(marker_old));
   b.check(cursor_now == inj.original, "cursor " + std::to_string(cursor_now) + " after the rollback, expected " + std::to_string(inj.original));
@@ -559,14 +510,14 @@ struct EccOutcome {
 
 EccOutcome ecc_run(Bench& b, bool two_bits, PortLog& log) {
   LinkSetup l;
-  l.adapt = rr::kSchedEn;
+  l.adapt = sreg::kSchedEn;
   RecSettings s;
   const uint32_t index = static_cast<uint32_t>(ckpt_ffe_index(0, 6));
   const uint32_t inject = 1u | (two_bits ? 2u : 0u) | (20u << 2) | (21u << 8) | (index << 16);
-  link_up(b, l, s, [&] { b.write(rr::kCkptInject, inject); });
+  link_up(b, l, s, [&] { b.write(reg::kCkptInject, inject); });
   watch_ports(b, log);
-  b.check(b.read(rr::kCkptInject) == inject, "CKPT_INJECT reads " + hex(b.read(rr::kCkptInject)));
-  wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
+  b.check(b.read(reg::kCkptInject) == inject, "CKPT_INJECT reads " + hex(b.read(reg::kCkptInject)));
+  wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
 
   EccOutcome o;
   const uint32_t echo_word = reg::echo_word(0, 10);
@@ -577,13 +528,13 @@ EccOutcome ecc_run(Bench& b, bool two_bits, PortLog& log) {
   o.next_bad = o.next_old + 4096;
   b.coef_write(echo_word, static_cast<uint32_t>(o.echo_bad));
   b.coef_write(next_word, static_cast<uint32_t>(o.next_bad));
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   const Injection inj = corrupt_cursor(b, 0);
   o.cursor_old = inj.original;
   o.cursor_bad = diverged_cursor(inj.original);
 
   run_until(b, [&] { return log.irq >= 0; }, 8192, "ROLLBACK interrupt");
-  o.status = wait_reg(b, rr::kRecStatus, [](uint32_t v) { return rec_state(v) != rr::kRollback && rec_state(v) != rr::kWatch; },
+  o.status = wait_reg(b, reg::kRecStatus, [](uint32_t v) { return rec_state(v) != reg::kStateRollback && rec_state(v) != reg::kStateWatch; },
                       8192, "end of the rollback");
   o.echo_now = coef_signed(b, echo_word);
   o.cursor_now = coef_signed(b, reg::ffe_word(0, 6));
@@ -598,32 +549,32 @@ EccOutcome ecc_run(Bench& b, bool two_bits, PortLog& log) {
 TB_TEST(ecc_single_rollback) {
   PortLog log;
   const EccOutcome o = ecc_run(b, false, log);
-  b.check(rec_state(o.status) == rr::kVerify, "REC_STATUS " + hex(o.status) + " after the rollback, expected VERIFY");
-  b.check(read_counter(b, rr::kEccCorrCnt) == 1, "ECC_CORR_CNT " + std::to_string(read_counter(b, rr::kEccCorrCnt)) + ", expected 1");
-  b.check(read_counter(b, rr::kEccUncorrCnt) == 0, "ECC_UNCORR_CNT not 0");
+  b.check(rec_state(o.status) == reg::kStateVerify, "REC_STATUS " + hex(o.status) + " after the rollback, expected VERIFY");
+  b.check(read_counter(b, reg::kEccCorrCnt) == 1, "ECC_CORR_CNT " + std::to_string(read_counter(b, reg::kEccCorrCnt)) + ", expected 1");
+  b.check(read_counter(b, reg::kEccUncorrCnt) == 0, "ECC_UNCORR_CNT not 0");
   b.check(o.cursor_now == o.cursor_old, "cursor " + std::to_string(o.cursor_now) + " after the rollback, stored " + std::to_string(o.cursor_old));
   b.check(o.echo_now == o.echo_old, "echo tap 10 " + std::to_string(o.echo_now) + " after the rollback, stored " + std::to_string(o.echo_old));
   b.check(o.next_now == o.next_old, "FFE tap 7 " + std::to_string(o.next_now) + " after the rollback, stored " + std::to_string(o.next_old));
-  b.check(b.read(reg::kIrqStatus) & rr::kIrqEccCorrected, "ECC_CORRECTED interrupt status not set");
+  b.check(b.read(reg::kIrqStatus) & reg::kIrqEccCorrected, "ECC_CORRECTED interrupt status not set");
   expect_no_retrain(b, log);
 }
 
 TB_TEST(ecc_double_rollback) {
   PortLog log;
   const EccOutcome o = ecc_run(b, true, log);
-  b.check(rec_state(o.status) == rr::kFrReq, "REC_STATUS " + hex(o.status) + " after the rollback, expected FR_REQ");
-  b.check(read_counter(b, rr::kEccUncorrCnt) == 1, "ECC_UNCORR_CNT " + std::to_string(read_counter(b, rr::kEccUncorrCnt)) + ", expected 1");
-  b.check(read_counter(b, rr::kEccCorrCnt) == 0, "ECC_CORR_CNT not 0");
+  b.check(rec_state(o.status) == reg::kStateFrReq, "REC_STATUS " + hex(o.status) + " after the rollback, expected FR_REQ");
+  b.check(read_counter(b, reg::kEccUncorrCnt) == 1, "ECC_UNCORR_CNT " + std::to_string(read_counter(b, reg::kEccUncorrCnt)) + ", expected 1");
+  b.check(read_counter(b, reg::kEccCorrCnt) == 0, "ECC_CORR_CNT not 0");
   b.check(log.fr_req >= 0, "fr_req_o did not rise");
-  b.check(read_counter(b, rr::kFastRetrainCnt) == 1, "FAST_RETRAIN_CNT not 1");
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
+  b.check(read_counter(b, reg::kFastRetrainCnt) == 1, "FAST_RETRAIN_CNT not 1");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
   b.check(o.echo_now == o.echo_old, "echo tap 10 " + std::to_string(o.echo_now) + ", the rollback should have written " +
                                         std::to_string(o.echo_old));
   b.check(o.cursor_now == o.cursor_bad, "cursor " + std::to_string(o.cursor_now) + ", the uncorrectable word should not be written (" +
                                             std::to_string(o.cursor_bad) + ")");
   b.check(o.next_now == o.next_bad, "FFE tap 7 " + std::to_string(o.next_now) + ", the rollback should have ended before it (" +
                                         std::to_string(o.next_bad) + ")");
-  b.check(b.read(reg::kIrqStatus) & rr::kIrqEccUncorrected, "ECC_UNCORRECTED interrupt status not set");
+  b.check(b.read(reg::kIrqStatus) & reg::kIrqEccUncorrected, "ECC_UNCORRECTED interrupt status not set");
 }
 
 // ============================================================================
@@ -633,34 +584,34 @@ TB_TEST(ecc_double_rollback) {
 // 10G to 2.5G in DATA with a VALID bank (5G to 2.5G in the ap build).
 TB_TEST(rate_change_linked) {
   LinkSetup l;
-  l.adapt = rr::kSchedEn;
+  l.adapt = sreg::kSchedEn;
   RecSettings s;
   link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
-  const uint32_t ckpt_before = b.read(rr::kCkptStatus);
+  wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
+  const uint32_t ckpt_before = b.read(reg::kCkptStatus);
   b.check(valid_bank(ckpt_before) >= 0, "no VALID bank before the rate change");
-  b.check(b.read(rr::kRecStatus) & rr::kRefValid, "reference not valid before the rate change");
-  irq_only(b, log, rr::kIrqFullRetrain);
+  b.check(b.read(reg::kRecStatus) & reg::kRecRefValid, "reference not valid before the rate change");
+  irq_only(b, log, reg::kIrqFullRetrain);
 
   b.set_rate(k2G5);
   run_until(b, [&] { return log.rate_taken >= 0; }, 64, "rate change");
   b.run(6);
-  const uint32_t ckpt = b.read(rr::kCkptStatus);
-  const uint32_t status = b.read(rr::kRecStatus);
+  const uint32_t ckpt = b.read(reg::kCkptStatus);
+  const uint32_t status = b.read(reg::kRecStatus);
   b.figure("full_retrain_after_rate_strobe", static_cast<double>(log.full_retrain - log.rate_taken), "cycles");
   b.check(log.full_retrain == log.rate_taken + 2, "full_retrain_o rose at cycle " + std::to_string(log.full_retrain) +
                                                       ", the strobe that took the new rate was cycle " + std::to_string(log.rate_taken));
   b.check(log.flush_dac_valid == 0, "dac_valid_o high in the flush cycle");
   b.check(ckpt == 0, "CKPT_STATUS " + hex(ckpt) + " after the flush, both banks should be EMPTY");
-  b.check(rec_state(status) == rr::kIdle && !(status & rr::kRefValid), "REC_STATUS " + hex(status) + " after the flush");
+  b.check(rec_state(status) == reg::kStateIdle && !(status & reg::kRecRefValid), "REC_STATUS " + hex(status) + " after the flush");
   for (int p = 0; p < kPairs; ++p) b.check(ref_reg(b, p) == 0, "MSE_REF of pair " + std::to_string(p) + " not 0 after the flush");
-  b.check(read_counter(b, rr::kFullRetrainCnt) == 1, "FULL_RETRAIN_CNT not 1");
-  b.check(b.read(reg::kStatus) & rr::kStatusFullRetrain, "STATUS full-retrain bit clear");
-  b.check(b.read(reg::kIrqStatus) & rr::kIrqFullRetrain, "FULL_RETRAIN interrupt status not set");
+  b.check(read_counter(b, reg::kFullRetrainCnt) == 1, "FULL_RETRAIN_CNT not 1");
+  b.check(b.read(reg::kStatus) & kStatusFullRetrain, "STATUS full-retrain bit clear");
+  b.check(b.read(reg::kIrqStatus) & reg::kIrqFullRetrain, "FULL_RETRAIN interrupt status not set");
   b.check(log.irq >= 0, "irq_o did not rise");
-  b.check(read_counter(b, rr::kRollbackCnt) == 0, "ROLLBACK_CNT not 0");
+  b.check(read_counter(b, reg::kRollbackCnt) == 0, "ROLLBACK_CNT not 0");
 
   // held in DATA at the new rate, dropped by QUIET
   b.run_strobes(2000);
@@ -686,18 +637,18 @@ static void persistent_fault_run(Bench& b) {
   link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  const uint32_t promoted = wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
+  const uint32_t promoted = wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
 
-  const uint32_t live = b.read(rr::kFfeStepLive);
+  const uint32_t live = b.read(sreg::kFfeStepLive);
   const uint32_t floor = (live >> 8) & 0x1F;
   b.check(floor >= 4, "FFE_FLOOR below 4");
   const uint32_t faulty = (live & ~0x1F00u) | ((floor - 4) << 8);
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   const int64_t fault_cycle = static_cast<int64_t>(b.cycle);
-  b.write(rr::kFfeStep, faulty);
+  b.write(sreg::kFfeStep, faulty);
   b.write(reg::kCommit, 1);
   b.run(8);
-  b.check(b.read(rr::kFfeStepLive) == faulty, "FFE_STEP_LIVE does not hold the faulty step");
+  b.check(b.read(sreg::kFfeStepLive) == faulty, "FFE_STEP_LIVE does not hold the faulty step");
 
   const uint64_t limit = b.options.long_run ? 400000 : 60000;
   run_until(b, [&] { return log.irq >= 0 || log.fr_req >= 0; }, limit * strobe_period(l.rate), "divergence of the faulty FFE step");
@@ -710,14 +661,14 @@ static void persistent_fault_run(Bench& b) {
   run_until(b, [&] { return log.fr_req >= 0; }, static_cast<uint64_t>(bound + 64), "fr_req_o after the first divergence");
   b.figure("rollback_to_fr_req", static_cast<double>(log.fr_req - declared), "cycles");
   b.figure("bound", static_cast<double>(bound), "cycles");
-  b.figure("rollbacks_before_request", read_counter(b, rr::kRollbackCnt), "");
-  b.figure("promotions_before_request", read_counter(b, rr::kSnapPromoteCnt) - promoted, "");
+  b.figure("rollbacks_before_request", read_counter(b, reg::kRollbackCnt), "");
+  b.figure("promotions_before_request", read_counter(b, reg::kSnapPromoteCnt) - promoted, "");
   b.check(log.fr_req - declared <= bound, "fr_req_o rose " + std::to_string(log.fr_req - declared) + " cycles after the divergence, bound " +
                                               std::to_string(bound));
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT " + std::to_string(read_counter(b, rr::kRollbackCnt)) + " at the request");
-  b.check(read_counter(b, rr::kFastRetrainCnt) == 1, "FAST_RETRAIN_CNT not 1");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT " + std::to_string(read_counter(b, reg::kRollbackCnt)) + " at the request");
+  b.check(read_counter(b, reg::kFastRetrainCnt) == 1, "FAST_RETRAIN_CNT not 1");
   b.run_strobes(4096);
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "a second rollback followed the fast-retrain request");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "a second rollback followed the fast-retrain request");
 }
 
 TB_TEST(persistent_fault) { persistent_fault_run(b); }
@@ -737,16 +688,16 @@ static void recurring_run(Bench& b, bool expired) {
   link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  const uint32_t promoted = wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
+  const uint32_t promoted = wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
 
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   corrupt_cursor(b, 0);
   run_until(b, [&] { return log.irq >= 0; }, 65536, "first ROLLBACK interrupt");
   const uint64_t rollback = log.irq_strobes;
   const uint64_t window = static_cast<uint64_t>(s.episode_limit) * 256;
-  wait_count(b, rr::kSnapPromoteCnt, promoted + 1, 2 * window, "promotion after the rollback", 256);
-  const uint32_t status = b.read(rr::kRecStatus);
-  b.check(rec_state(status) == rr::kWatch && !(status & rr::kEpisode), "REC_STATUS " + hex(status) + " after the promotion");
+  wait_count(b, reg::kSnapPromoteCnt, promoted + 1, 2 * window, "promotion after the rollback", 256);
+  const uint32_t status = b.read(reg::kRecStatus);
+  b.check(rec_state(status) == reg::kStateWatch && !(status & reg::kRecEpisode), "REC_STATUS " + hex(status) + " after the promotion");
   const double promoted_after = static_cast<double>(b.strobes - rollback);
   b.figure("rollback_to_promotion", promoted_after, "strobes");
   if (expired) {
@@ -756,7 +707,7 @@ static void recurring_run(Bench& b, bool expired) {
                                                       " strobes before the rollback stops being recent");
   }
 
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   const uint64_t second = b.strobes;
   corrupt_cursor(b, 0);
   run_until(b, [&] { return log.irq >= 0 || log.fr_req >= 0; }, 65536, "second divergence");
@@ -764,11 +715,11 @@ static void recurring_run(Bench& b, bool expired) {
   b.figure("rollback_to_second_fault", static_cast<double>(second - rollback), "strobes");
   if (expired) {
     b.check(log.irq >= 0 && log.fr_req < 0, "the divergence after the window did not roll back");
-    b.check(read_counter(b, rr::kRollbackCnt) == 2, "ROLLBACK_CNT not 2");
+    b.check(read_counter(b, reg::kRollbackCnt) == 2, "ROLLBACK_CNT not 2");
   } else {
     b.check(log.fr_req >= 0 && log.irq < 0, "the divergence within the window did not go to the fast-retrain request");
-    b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
-    b.check(read_counter(b, rr::kFastRetrainCnt) == 1, "FAST_RETRAIN_CNT not 1");
+    b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
+    b.check(read_counter(b, reg::kFastRetrainCnt) == 1, "FAST_RETRAIN_CNT not 1");
   }
 }
 
@@ -784,13 +735,13 @@ TB_TEST(slow_drift) {
   const CaseFile c = link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion");
+  wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion");
   b.run_strobes(512);
 
   std::array<uint32_t, kPairs> ref_start{};
   for (int p = 0; p < kPairs; ++p) ref_start[p] = ref_reg(b, p);
-  const uint32_t promoted_start = read_counter(b, rr::kSnapPromoteCnt);
-  irq_only(b, log, rr::kIrqRollback);
+  const uint32_t promoted_start = read_counter(b, reg::kSnapPromoteCnt);
+  irq_only(b, log, reg::kIrqRollback);
 
   // noise power grows by its starting value every `step` strobes
   const double sigma0 = c.channel.noise_rms;
@@ -824,7 +775,7 @@ TB_TEST(slow_drift) {
       worst = p;
     }
   }
-  const uint32_t promoted = read_counter(b, rr::kSnapPromoteCnt) - promoted_start;
+  const uint32_t promoted = read_counter(b, reg::kSnapPromoteCnt) - promoted_start;
   b.figure("ramp_strobes_to_divergence", detect_strobes, "strobes");
   b.figure("noise_rms_at_divergence", b.channel.noise_rms, "LSB");
   b.figure("promotions_during_ramp", promoted, "");
@@ -841,7 +792,7 @@ TB_TEST(slow_drift) {
   const int64_t bound = 4 * (static_cast<int64_t>(s.episode_limit) * 256 + 1) + 8;
   run_until(b, [&] { return log.fr_req >= 0; }, static_cast<uint64_t>(bound + 64), "fr_req_o after the drift divergence");
   b.figure("rollback_to_fr_req", static_cast<double>(log.fr_req - log.irq), "cycles");
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1 at the request");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1 at the request");
 }
 
 // The saturation rule on its own. Pair 1 delivers no ADC vectors, so each
@@ -851,19 +802,19 @@ TB_TEST(slow_drift) {
 // the out-of-margin count, which is set to 2,048 strobes, could.
 TB_TEST(sat_rule_flagged) {
   LinkSetup l;
-  l.adapt = rr::kSchedEn;
+  l.adapt = sreg::kSchedEn;
   RecSettings s;
   s.sat_limit = 4;
   s.div_count = 2048;
   link_up(b, l, s);
   PortLog log;
   watch_ports(b, log);
-  wait_count(b, rr::kSnapPromoteCnt, 1, 30000, "first promotion");
+  wait_count(b, reg::kSnapPromoteCnt, 1, 30000, "first promotion");
 
   const int p = 1;
   std::array<int32_t, 24> taps{};
   for (int k = 0; k < 24; ++k) taps[k] = coef_signed(b, reg::ffe_word(p, k));
-  irq_only(b, log, rr::kIrqRollback | rr::kIrqFastRetrain);
+  irq_only(b, log, reg::kIrqRollback | reg::kIrqFastRetrain);
   b.adc_drop = [](int64_t) { return static_cast<uint8_t>(1u << 1); };
   b.run_strobes(128);
   const uint32_t clamps_before = read_counter(b, reg::pair_base(p) + reg::kSatFfe);
@@ -873,7 +824,7 @@ TB_TEST(sat_rule_flagged) {
   b.figure("flagged_clamp_events", clamps, "");
   b.check(clamps > 8 * s.sat_limit, "only " + std::to_string(clamps) + " FFE clamps on the flagged pair");
   b.check(log.irq < 0, "a divergence was declared from the clamps of flagged vectors");
-  b.check(rec_state(b.read(rr::kRecStatus)) == rr::kWatch, "recovery left WATCH while the pair was flagged");
+  b.check(rec_state(b.read(reg::kRecStatus)) == reg::kStateWatch, "recovery left WATCH while the pair was flagged");
 
   // the same clamps on unflagged vectors
   b.adc_drop = nullptr;
@@ -882,8 +833,8 @@ TB_TEST(sat_rule_flagged) {
   const double strobes = static_cast<double>(log.irq - returned) / strobe_period(l.rate);
   b.figure("strobes_to_divergence", strobes, "strobes");
   b.check(strobes < 1024.0, "divergence " + std::to_string(strobes) + " strobes after the vectors returned, not from the saturation rule");
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "the divergence did not roll back");
-  wait_reg(b, rr::kRecStatus, [](uint32_t v) { return rec_state(v) != rr::kRollback && rec_state(v) != rr::kWatch; }, 8192,
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "the divergence did not roll back");
+  wait_reg(b, reg::kRecStatus, [](uint32_t v) { return rec_state(v) != reg::kStateRollback && rec_state(v) != reg::kStateWatch; }, 8192,
            "end of the rollback");
   for (int k = 0; k < 24; ++k)
     b.check(coef_signed(b, reg::ffe_word(p, k)) == taps[k], "FFE tap " + std::to_string(k) + " of pair 1 not restored by the rollback");
@@ -921,7 +872,7 @@ PendingOutcome pending_run(Bench& b, bool ceiling) {
   LinkSetup l;
   l.length = 30;
   l.rate = k2G5;
-  l.adapt = rr::kSchedEn;
+  l.adapt = sreg::kSchedEn;
   l.settle = 4096;
   RecSettings s;
   s.snap_interval = 64;
@@ -974,14 +925,14 @@ PendingOutcome pending_run(Bench& b, bool ceiling) {
 
   PortLog log;
   watch_ports(b, log);
-  wait_count(b, rr::kSnapPromoteCnt, 1, 20000, "first promotion", 8);
-  const uint32_t ckpt_promoted = b.read(rr::kCkptStatus);
+  wait_count(b, reg::kSnapPromoteCnt, 1, 20000, "first promotion", 8);
+  const uint32_t ckpt_promoted = b.read(reg::kCkptStatus);
   const int bank = valid_bank(ckpt_promoted);
   b.check(bank >= 0, "no VALID bank after the promotion");
-  const uint32_t done_before = read_counter(b, rr::kSnapDoneCnt);
-  const uint32_t promoted_before = read_counter(b, rr::kSnapPromoteCnt);
+  const uint32_t done_before = read_counter(b, reg::kSnapDoneCnt);
+  const uint32_t promoted_before = read_counter(b, reg::kSnapPromoteCnt);
 
-  irq_only(b, log, rr::kIrqRollback);
+  irq_only(b, log, reg::kIrqRollback);
   Injection inj;
   inj.cycle = static_cast<int64_t>(b.cycle);
   inj.original = ceiling ? tap_original : coef_signed(b, bad_word);
@@ -993,28 +944,28 @@ PendingOutcome pending_run(Bench& b, bool ceiling) {
     b.check(static_cast<int64_t>(b.cycle) - inj.cycle < 16384 * strobe_period(l.rate), "no rollback within 16,384 strobes");
     b.run_strobes(32);
     o.peak = std::max(o.peak, mse_reg(b, p));
-    const uint32_t ckpt = b.read(rr::kCkptStatus);
-    b.check(bank_state(ckpt, bank) == rr::kValid, "bank " + std::to_string(bank) + " left VALID, CKPT_STATUS " + hex(ckpt));
+    const uint32_t ckpt = b.read(reg::kCkptStatus);
+    b.check(bank_state(ckpt, bank) == reg::kBankValid, "bank " + std::to_string(bank) + " left VALID, CKPT_STATUS " + hex(ckpt));
   }
   o.detect = detection_symbols(log, inj, l.rate);
   o.ref = ref_reg(b, p);
-  wait_reg(b, rr::kRecStatus, [](uint32_t v) { return rec_state(v) != rr::kRollback && rec_state(v) != rr::kWatch; }, 8192,
+  wait_reg(b, reg::kRecStatus, [](uint32_t v) { return rec_state(v) != reg::kStateRollback && rec_state(v) != reg::kStateWatch; }, 8192,
            "end of the rollback");
   const int32_t restored = coef_signed(b, bad_word);
-  const uint32_t ckpt = b.read(rr::kCkptStatus);
+  const uint32_t ckpt = b.read(reg::kCkptStatus);
 
   b.figure("base_mse", base, "2^-14 level^2");
   b.figure("bad_set_mse_peak", o.peak, "2^-14 level^2");
   b.figure("mse_ref", o.ref, "2^-14 level^2");
   b.figure("detection", o.detect, "symbols");
-  const uint32_t done_after = read_counter(b, rr::kSnapDoneCnt) - done_before;
+  const uint32_t done_after = read_counter(b, reg::kSnapDoneCnt) - done_before;
   b.figure("snapshots_done_after_injection", done_after, "");
   b.check(done_after >= 1, "no snapshot completed after the injection, so the bad set never reached probation");
-  b.check(read_counter(b, rr::kSnapPromoteCnt) == promoted_before, "the set written after the injection was promoted");
-  b.check(bank_state(ckpt, bank) == rr::kValid, "bank " + std::to_string(bank) + " not VALID after the rollback, CKPT_STATUS " + hex(ckpt));
+  b.check(read_counter(b, reg::kSnapPromoteCnt) == promoted_before, "the set written after the injection was promoted");
+  b.check(bank_state(ckpt, bank) == reg::kBankValid, "bank " + std::to_string(bank) + " not VALID after the rollback, CKPT_STATUS " + hex(ckpt));
   b.check(restored == inj.original, "tap " + std::to_string(restored) + " after the rollback, the older bank holds " +
                                         std::to_string(inj.original) + " and the pending set held " + std::to_string(tap_bad));
-  b.check(read_counter(b, rr::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
+  b.check(read_counter(b, reg::kRollbackCnt) == 1, "ROLLBACK_CNT not 1");
   b.check(log.fr_req < 0, "fr_req_o rose");
   return o;
 }

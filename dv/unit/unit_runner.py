@@ -2,6 +2,7 @@
 # unit_runner.py : runs unit testbench builds and sums up
 # ============================================================================
 
+import argparse
 import os
 import re
 import subprocess
@@ -79,3 +80,35 @@ def run_tests(binaries, known, timeout, extra=()):
             sys.stdout.flush()
     print(f"{passed} passed, {failed} failed")
     return 1 if unexpected else 0
+
+
+# Self-test: fault 0 must pass every case, every planted fault must fail one
+def run_faults(binaries, faults, timeout, fault_env):
+    bad = 0
+    for binary in binaries:
+        for fault in range(faults + 1):
+            env = dict(os.environ, **{fault_env: str(fault)})
+            results = [(name, ok) for name, ok, _ in run_build(binary, timeout, env=env, plusargs=False) if name]
+            failing = [name for name, ok in results if not ok]
+            if fault == 0:
+                status = "PASS" if results and not failing else "FAIL"
+                detail = f"{len(failing)} of {len(results)} cases fail"
+            else:
+                status = "PASS" if failing else "FAIL"
+                detail = f"caught by {len(failing)} cases" if failing else "not caught"
+            bad += status == "FAIL"
+            print(f"{status} {os.path.basename(binary)}.fault{fault} ({detail})")
+            sys.stdout.flush()
+    return 1 if bad else 0
+
+
+# command line of a bench with a model self-test
+def bench_main(timeout, fault_env):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--known", default="")
+    parser.add_argument("--faults", type=int, default=0)
+    parser.add_argument("binaries", nargs="+")
+    args = parser.parse_args()
+    if args.faults:
+        return run_faults(args.binaries, args.faults, timeout, fault_env)
+    return run_tests(args.binaries, known_failures(args.known) if args.known else set(), timeout)

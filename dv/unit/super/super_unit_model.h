@@ -8,6 +8,8 @@
 #include <algorithm>
 #include <cstdint>
 
+#include "../ckpt/ckpt_bits.h"
+
 namespace dk {
 
 // ============================================================================
@@ -36,27 +38,6 @@ constexpr int kRecVerify   = 3;
 constexpr int kRecFrReq    = 4;
 constexpr int kRecReadapt  = 5;
 constexpr int kRecFull     = 6;
-
-constexpr int kBankEmpty   = 0;
-constexpr int kBankPending = 1;
-constexpr int kBankValid   = 2;
-
-// ckpt_cmd_t bits
-constexpr uint8_t kCmdSnapStart  = 1 << 6;
-constexpr uint8_t kCmdAbandon    = 1 << 5;
-constexpr uint8_t kCmdPromote    = 1 << 4;
-constexpr uint8_t kCmdDiscard    = 1 << 3;
-constexpr uint8_t kCmdInvalidate = 1 << 2;
-constexpr uint8_t kCmdRbStart    = 1 << 1;
-constexpr uint8_t kCmdRbStop     = 1 << 0;
-
-// ckpt_evt_t bits
-constexpr uint8_t kEvtSnapDone        = 1 << 5;
-constexpr uint8_t kEvtSnapAbandon     = 1 << 4;
-constexpr uint8_t kEvtRbEmpty         = 1 << 3;
-constexpr uint8_t kEvtRbCorrected     = 1 << 2;
-constexpr uint8_t kEvtRbUncorrectable = 1 << 1;
-constexpr uint8_t kEvtRbDone          = 1 << 0;
 
 // rec_evt_t bits
 constexpr uint8_t kEvtPromoted    = 1 << 4;
