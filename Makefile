@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test mutants synth syn-thp clean
+.PHONY: all lint elab test mutants synth syn-thp formal clean
 
 all: lint elab test
 
@@ -44,6 +44,7 @@ elab-%:
 -include dv/unit/ckpt/ckpt.mk
 -include dv/unit/super/super.mk
 -include dv/tb/tb.mk
+-include dv/formal/formal.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
 test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench
