@@ -1,0 +1,9 @@
+--top-module tb_fv_ckpt_arb
++incdir+rtl/pkg
++incdir+dv/formal
+--timescale 1ns/1ps
+-Wno-fatal
+rtl/pkg/dk_pkg.sv
+rtl/ckpt/dk_ckpt_arb.sv
+dv/formal/ckpt_arb/dk_fv_ckpt_arb.sv
+dv/formal/ckpt_arb/tb_fv_ckpt_arb.sv
