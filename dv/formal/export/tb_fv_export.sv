@@ -66,6 +66,8 @@ module tb_fv_export;
 
   // Each export draws its ready density, and an export is left by a mode
   // change at a strobe about once in three runs, so that both ends occur.
+  // The last word often meets a strobe that leaves TRAIN, a rare case with
+  // an unbiased draw.
   initial begin
     int unsigned ready_percent;
     int unsigned leave_permille;
@@ -89,6 +91,9 @@ module tb_fv_export;
         mode           = ($urandom % 16 == 0) ? ModeData : ModeTrain;
       end else if (strobe && ($urandom % 1000 < leave_permille)) begin
         mode = mode_e'($urandom);
+      end else if (ex_valid && ex_last && ($urandom % 4 == 0)) begin
+        strobe = 1'b1;
+        mode   = ModeQuiet;
       end
       start    = rst_n && !run && ($urandom % 16 == 0);
       ex_ready = ($urandom % 100) < ready_percent;
@@ -174,6 +179,7 @@ module tb_fv_export;
 
   int unsigned exports;
   int unsigned completed;
+  int unsigned completed_leaving;
   int unsigned aborted;
   int unsigned dropped;
   int unsigned held_cycles;
@@ -183,6 +189,7 @@ module tb_fv_export;
   always @(posedge clk) begin
     if (rst_n && start) exports++;
     if (rst_n && transfer && ex_last) completed++;
+    if (rst_n && transfer && ex_last && leave_train) completed_leaving++;
     if (rst_n && ex_valid && leave_train && !(transfer && ex_last)) aborted++;
     if (rst_n && start && leave_train) dropped++;
     if (rst_n && ex_valid && !ex_ready) held_cycles++;
@@ -197,9 +204,10 @@ module tb_fv_export;
              Cycles, exports, completed, aborted);
     $display("export sim: %0d dropped at start, %0d held cycles, %0d limited tap 1 words", dropped,
              held_cycles, limited_words);
-    $display("export sim: %0d exports cut by reset", reset_cuts);
-    if ((completed == 0) || (aborted == 0) || (dropped == 0) || (held_cycles == 0)
-        || (limited_words == 0)) begin
+    $display("export sim: %0d completed at a strobe leaving TRAIN, %0d exports cut by reset",
+             completed_leaving, reset_cuts);
+    if ((completed == 0) || (completed_leaving == 0) || (aborted == 0) || (dropped == 0)
+        || (held_cycles == 0) || (limited_words == 0)) begin
       $fatal(1, "export sim: FAIL");
     end
     $finish;
