@@ -293,3 +293,113 @@ killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
 its reason in ``dv/mutants/waivers.tsv``. The target fails on any survivor.
+
+4 Formal proofs
+===============
+
+``make formal`` proves properties of small units with SymbiYosys and runs a
+Verilator testbench for each proof. Every proof has its own harness in
+``dv/formal/<proof>/``, which instantiates the units on their ports, models
+their environment from the Interface Specification and states each property
+as a single clocked expression, the form the formal front end accepts. The
+testbench of the proof drives the same harness with seeded random stimulus for
+a fixed number of cycles and holds the same properties as concurrent SVA. It
+fails on any assertion and when a case that its properties depend on never
+occurs.
+
+A proof passes when its job proves every property and its testbench passes.
+A failed, undecided or timed-out job fails the target. Each job is unbounded
+(k-induction or PDR) or states its depth, and the table below gives the reason
+that depth covers the property. ``FORMAL_JOBS``
+(default: the number of cores) sets how many jobs run side by side, and
+``FORMAL_TIMEOUT`` (default 120 s) limits each job and each testbench. The
+target prints one line per proof and ends with the count of passed and failed
+proofs.
+
+The table below lists the proofs. No size is reduced, because each unit is
+small at its full size. The times are the wall-clock seconds of each job in
+one run of ``make formal`` with three jobs side by side.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 10 20 40 10 14 6
+
+   * - Proof
+     - Modules and sizes
+     - Property
+     - Engine
+     - Bound
+     - Time
+   * - ``secded``
+     - ``dk_ckpt_enc``, ``dk_ckpt_dec``, ``dk_ckpt_fix``, the full (39,32)
+       code
+     - For any data word and any two error positions (a position above 38
+       inverts nothing, equal positions cancel): the codeword is that of
+       section 14.3, written out independently in the harness. A word without
+       error passes unchanged and is neither corrected nor uncorrectable.
+       Every single-bit error, in a data, check or parity bit, is corrected to
+       the written data with the syndrome of the decode table. Every
+       double-bit error is uncorrectable and never reported as corrected.
+     - smtbmc (Yices)
+     - Depth 1. The units are combinational, so one step with free inputs
+       covers every data word and every error pair.
+     - 16 s
+   * - ``ckpt_arb``
+     - ``dk_ckpt_arb`` with 22 modeled holders, full widths
+     - The bus carries exactly the first valid request in the order APB
+       window, rollback, snapshot, or nothing, and the grants match. Every
+       APB window request is answered once, two cycles later, with the answer
+       of the holder of its own address, and the window sees 0 in every other
+       cycle. The combined read data two cycles after any bus request is the
+       answer to that request. The requests of all three requesters are free
+       in every cycle, which includes every pattern ``dk_regs`` can raise, and
+       so is the read data of holders that do not hit. The holder contents
+       are fixed, and no request is raised in reset.
+     - ABC PDR
+     - Unbounded
+     - 7 s
+   * - ``export``
+     - ``dk_export``, 4 pairs of 48 taps (192 words)
+     - Under any ``ex_ready``, strobe, mode and reset pattern: ``ex_valid_o``
+       rises in the cycle after a start and stays high without a gap up to
+       the last transfer or an abort. Words go out in pair then tap order,
+       none lost or repeated, with ``ex_last_o`` on word 191. A word not
+       accepted is held unchanged. The outputs are 0 while ``ex_valid_o`` is
+       low. The coefficient is the tap value of the cycle before the word
+       first appears, tap 1 limited. A strobe leaving TRAIN aborts the export,
+       before its first word at ``t0``, and a last transfer in that strobe
+       cycle completes it. The done and abort events follow one cycle later.
+       Each tap value is its pair and tap XOR a key that is free in every
+       cycle, so a tap taken from a wrong place or cycle differs.
+     - ABC PDR
+     - Unbounded
+     - 24 s
+
+The table below lists the testbenches of the proofs. Each runs with seed 1
+(``FORMAL_SEED``).
+
+.. list-table:: Formal testbenches
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Proof
+     - Cycles
+     - Cases that must occur
+   * - ``secded``
+     - 20,000
+     - Words without error, double-bit errors, and a single-bit error at each
+       of the 39 positions.
+   * - ``ckpt_arb``
+     - 20,000
+     - APB answers with and without a holder hit, rollback and snapshot
+       grants, rollback and snapshot requests held behind a higher one, and
+       resets every 4,000 cycles.
+   * - ``export``
+     - 40,000
+     - Completed exports, aborted exports, starts dropped at ``t0``, held
+       words, limited tap 1 words, and a last transfer in a strobe cycle that
+       leaves TRAIN.
+
+The proofs do not cover the snapshot and rollback requesters of ``dk_ckpt``,
+whose bus timing is checked by the ``dk_ckpt`` unit testbench, nor the
+``SUPER_STATUS`` bits and ``EXPORT_LIMIT_CNT`` of the export.
