@@ -63,12 +63,40 @@ module tb_fv_secded;
   // Properties
   // ==========================================================================
 
+  // code of section 14.3 and the syndrome of a single error
+  logic [CkptCodeWidth-1:0] expect_code;
+  logic [SyndromeWidth-1:0] expect_syndrome;
+  logic                     kept;
+
+  assign kept = data_out == data;
+
+  always_comb begin
+    int unsigned position;
+    expect_code     = CkptCodeWidth'(data);
+    expect_syndrome = '0;
+    position        = 2;
+    for (int unsigned i = 0; i < CkptDataWidth; i++) begin
+      position++;
+      while ((position & (position - 1)) == 0) position++;
+      for (int unsigned j = 0; j < SyndromeWidth; j++) begin
+        if (position[j]) expect_code[CkptDataWidth+j] ^= data[i];
+      end
+      if (error[i]) expect_syndrome = SyndromeWidth'(position);
+    end
+    for (int unsigned j = 0; j < SyndromeWidth; j++) begin
+      if (error[CkptDataWidth+j]) expect_syndrome = SyndromeWidth'(1) << j;
+    end
+    expect_code[CkptCodeWidth-1] = ^expect_code[CkptCodeWidth-2:0];
+  end
+
+  `DK_ASSERT_ALWAYS(a_codeword, code == expect_code, clk)
   `DK_ASSERT_ALWAYS(
-      a_clean,
-      clean |-> (data_out == data) && !word.corrected && !word.uncorrectable && (word.syndrome == '0),
+      a_clean, clean |-> kept && !word.corrected && !word.uncorrectable && (word.syndrome == '0),
       clk)
-  `DK_ASSERT_ALWAYS(a_single,
-                    single |-> (data_out == data) && word.corrected && !word.uncorrectable, clk)
+  `DK_ASSERT_ALWAYS(
+      a_single,
+      single |-> kept && word.corrected && !word.uncorrectable && (word.syndrome == expect_syndrome),
+      clk)
   `DK_ASSERT_ALWAYS(a_double, double |-> word.uncorrectable && !word.corrected, clk)
   `DK_ASSERT_ALWAYS(a_weight, $onehot({clean, single, double}), clk)
 
