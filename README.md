@@ -85,7 +85,7 @@ Built in this release:
   every episode. A rate change in a mode other than OFF invalidates the
   snapshots and raises the full-retrain request.
 
-Not built: `make pnr` and the formal proofs (see `doc/known_issues.rst`).
+Not built: `make pnr` (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -98,16 +98,17 @@ Not built: `make pnr` and the formal proofs (see `doc/known_issues.rst`).
 
 ## Running
 
-The test command is `make lint elab tb-build mutants test`, which `.ci/run`
-calls after installing what it needs. It runs lint and elaboration side by
-side, builds both top-level harnesses, then runs the mutants beside the test
-suite on half the cores each.
+The test command is `make lint elab formal tb-build mutants test`, which
+`.ci/run` calls after installing what it needs. It runs lint and elaboration
+side by side, then the formal proofs, builds both top-level harnesses, then
+runs the mutants beside the test suite on half the cores each.
 
 | Target | Does |
 |--------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
+| `make formal` | The SymbiYosys proofs of `dv/formal`, each followed by a Verilator testbench of the same properties |
 | `make test-long` | Longer runs of the same tests and the long adaptation runs |
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
