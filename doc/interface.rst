@@ -645,8 +645,10 @@ of symbol ``n + 6`` when receive symbol ``n`` reaches the subtraction.
 The coefficient bus is internal. It carries one request per clock (valid,
 write, 13-bit word address, 32-bit data) from ``dk_ckpt`` to every coefficient
 holder, granted to the APB window of ``dk_regs``, the rollback or the
-snapshot (section 14.1). Each holder decodes its own range. A write is applied at the end of
-the cycle after the request. A read samples the word in the cycle after the
+snapshot (section 14.1). The request is driven from a register of ``dk_ckpt``,
+and its cycle on the bus is the request cycle of this section. Each holder
+decodes its own range. A write is applied at the end of the cycle after the
+request. A read samples the word in the cycle after the
 request and returns it two cycles after the request, in order. Values are
 sign-extended to 32 bits on reads (zero-extended for ``GA``), and the low
 bits of the written word are taken.
@@ -704,8 +706,8 @@ except:
   falls while a committed coefficient write is pending, that is from the cycle
   after the ``COMMIT`` access up to and including the commit strobe. Such an
   access completes in the second cycle after the commit strobe at the
-  earliest (a ``COEF_CMD`` read issues its bus read in the cycle after the
-  commit strobe).
+  earliest (a ``COEF_CMD`` read is taken in the cycle after the commit
+  strobe, section 9.3).
 
 An access whose setup cycle falls while the block is in reset is not taken.
 A cycle out of reset with ``psel_i`` and ``penable_i`` high that belongs to no
@@ -836,16 +838,22 @@ Writes to ``LOOP_STEP``, ``TIM_STEP``, ``CANC_STEP``, ``FFE_STEP``, ``COEF_ADDR`
 shadow registers, and reads return the shadow. A write to ``COEF_WDATA`` also
 arms a coefficient write of ``COEF_WDATA`` to ``COEF_ADDR``. A write of 1 to
 ``COMMIT`` in cycle ``a`` makes the first strobe cycle ``s > a`` the commit
-strobe. At the end of ``s`` the live step sizes take the shadow values, and in
-cycle ``s`` the armed coefficient write, if any, is issued on the bus (it lands
-at the end of ``s + 1``) and disarmed. Several commits before the strobe act as
-one. With auto-increment set, ``COEF_ADDR`` increments by one after each
+strobe. At the end of ``s`` the live step sizes take the shadow values, and the
+armed coefficient write, if any, is issued and disarmed. ``dk_regs`` raises the
+write request in cycle ``s + 1``, the request is on the bus in cycle ``s + 2``
+(section 14.1) and the write lands at the end of ``s + 3``. Several commits
+before the strobe act as one. With auto-increment set, ``COEF_ADDR`` increments by one after each
 issued write and each read command.
 
-A ``COEF_CMD`` read command issues a bus read of ``COEF_ADDR`` in its first
-access cycle. The access completes when the data is in ``COEF_RDATA``, so the
-read data of the next ``COEF_RDATA`` read is the word as it stood in the cycle
-after the command's first access cycle.
+A ``COEF_CMD`` read command is taken in the setup cycle ``r`` of its access,
+or in the cycle after the commit strobe when that setup cycle falls while a
+committed write is pending (section 9.1). ``dk_regs`` raises the read request
+of ``COEF_ADDR`` in cycle ``r + 1``, the request is on the bus in cycle
+``r + 2``, and the word is read as it stands in cycle ``r + 3``. The read data
+is in ``COEF_RDATA`` at the end of ``r + 4``, and the access completes in cycle
+``r + 5``. An issued write and a taken read command never raise a request in
+the same cycle, and the write of a commit strobe is always on the bus before a
+read taken after it.
 
 9.4 Live registers
 ------------------
@@ -853,7 +861,10 @@ after the command's first access cycle.
 ``CTRL``, ``AGC_TARGET``, ``IMP_CFG``, ``TIM_LIMIT``, ``MSE_TARGET``,
 ``ADAPT_CTRL``, ``SCHED_HOLD``, ``SCHED_SETTLE``, ``FFE_INIT``, ``EXPORT_MSE``,
 ``EXPORT_DWELL``, ``CKPT_INJECT`` and the ``REC_*`` configuration registers
-are live: a write in cycle ``t`` applies from cycle ``t + 1``.
+are live: a write in cycle ``t`` applies from cycle ``t + 1``. The fields that
+the supervisor passes on in its adaptation controls (``ADAPT_CTRL`` enable
+bits and the live step fields) reach the adaptive units one cycle later, from
+cycle ``t + 2`` (section 13.2).
 
 9.5 Statistics timing
 ---------------------
@@ -875,7 +886,8 @@ of it, so a read in a later cycle includes it:
   ``c``, ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
   ``c + 1``,
 * ``snap_done``, ``snap_abandon``, ``rb_corrected`` and ``rb_uncorrectable``
-  reported to the supervisor in cycle ``c``: cycle ``c + 1`` (section 14.8),
+  raised in cycle ``c``: cycle ``c + 1``, when ``dk_ckpt`` reports them
+  (section 14.8),
 * the recovery events of section 15.5: the cycle after their cause.
 
 ``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``CKPT_STATUS`` and
@@ -952,7 +964,10 @@ The table below lists every error case and its outcome.
 ======================
 
 This section fixes the interfaces between units so that they can be built and
-replaced one at a time. Widths and structures are defined in ``dk_pkg``.
+replaced one at a time. Widths and structures are defined in ``dk_pkg``. Every
+signal from one unit to another leaves its unit from a register. Between the
+units the top level adds only wiring and the OR of the holders' answers on the
+coefficient bus.
 
 * ``ctrl_t`` from ``dk_timing`` to every unit: the strobe of the port cycle,
   the flush pulse (high in the flush cycle), the current rate and the current
@@ -970,19 +985,26 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
 * Every receive unit reports its events aligned to ``c_adc + 20``
   (``cond_evt_t`` from ``dk_rxcond``, one saturation bit from each of
   ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``.
-* ``dk_super`` drives ``adapt_t`` to every pair: the loop holds, the
+  A saturation bit of ``dk_echo``, ``dk_next``, ``dk_ffe`` or ``dk_dfe`` is not
+  masked by its unit in a flush cycle. ``dk_regs`` and ``dk_super`` drop it
+  there, because the flush is not known a cycle ahead.
+* ``dk_super`` drives ``adapt_t`` to every pair from a register: the loop holds, the
   canceller enables, error source and step shift, the FFE enable, step shift
   and initialization pulse, the DFE enable, update enable and initialization
   pulse. Units read it in the cycle in which they write an update, except
-  the FFE step shift, which is read one cycle earlier (section 12.2).
+  the FFE step shift, which is read one cycle earlier (section 12.2). Its
+  timing is given in section 13.2.
 * ``dk_ffe`` delivers the adjoint error vector of section 12.3 with its valid
   bit and flag to the pair's ``dk_echo`` and ``dk_next`` in its arrival cycle.
-* Every coefficient holder takes ``cbus_req_t`` and answers with ``cbus_rsp_t``
-  registered two cycles after the request. ``dk_ckpt`` arbitrates the bus
-  between the APB window of ``dk_regs``, the rollback and the snapshot, and
-  selects the answer of the holder that hit (section 14.1).
+* Every coefficient holder takes ``cbus_req_t`` from a register of
+  ``dk_ckpt`` and answers with ``cbus_rsp_t`` registered two cycles after the
+  request. ``dk_ckpt`` arbitrates the bus between the APB window of
+  ``dk_regs``, the rollback and the snapshot (section 14.1). The top level ORs
+  the answers of every holder and passes the result to ``dk_regs`` and
+  ``dk_ckpt``, and each takes only the answers to its own requests.
 * ``dk_super`` sends ``ckpt_cmd_t`` to ``dk_ckpt`` and receives its
-  ``ckpt_evt_t`` events and ``ckpt_status_t``. It reports ``rec_evt_t`` and
+  ``ckpt_evt_t`` events and ``ckpt_status_t``. ``dk_ckpt`` reports the same
+  ``ckpt_evt_t`` to ``dk_regs``. It reports ``rec_evt_t`` and
   ``rec_status_t`` to ``dk_regs``, and takes the ``rec_cfg_t`` fields of the
   recovery registers.
 
@@ -1209,8 +1231,14 @@ DTRK and OFF lasts more than 65,536 strobes. A limit of 0 acts as 1.
 
 The supervisor drives the loop holds of ``dk_rxcond`` and ``dk_timing`` and the
 adaptation controls of the adaptive units from registers, so a phase takes
-effect in the cycle after the strobe that enters it. The table below gives
-them per phase. ``run`` releases a loop's hold (the loop still needs its
+effect in the cycle after the strobe that enters it. The controls of cycle
+``t`` follow the phase, the anneal shift ``A``, the recovery state of section
+15.4, the export freeze of section 12.6 and the current mode as they stand in
+cycle ``t``. They follow the register fields (``ADAPT_CTRL``, ``CANC_STEP_LIVE``
+and ``FFE_STEP_LIVE``) and the current rate as they stood in cycle ``t - 1``.
+A register write that completes in cycle ``t`` therefore reaches the controls
+in cycle ``t + 2``, and a step size committed at the end of strobe ``s`` in
+cycle ``s + 2``. The table below gives the controls per phase. ``run`` releases a loop's hold (the loop still needs its
 ``CTRL`` enable bit), ``-`` holds it or disables the update.
 
 .. table:: Phase outputs
@@ -1269,9 +1297,8 @@ and the export starts in the next cycle (section 12.6). One export is made
 per TADP phase, and no trigger is judged while an export runs. An aborted
 export is not retried until TRAIN is entered again.
 
-``ADAPT_CTRL`` and the step fields are live registers that the supervisor
-combines into its controls in the cycle of use (section 9.4). The
-initialization pulses use ``SCHED_EN``, ``FFE_EN`` and ``DFE_EN`` as they stand
+``ADAPT_CTRL`` and the step fields reach the controls one cycle after they
+apply to the schedule (section 13.2). The initialization pulses use ``SCHED_EN``, ``FFE_EN`` and ``DFE_EN`` as they stand
 in the strobe cycle that enters TSET.
 
 14 Checkpoint store
@@ -1287,13 +1314,13 @@ the recovery part of ``dk_super`` and reach ``dk_ckpt`` as commands.
 
 Three requesters share the coefficient bus with fixed priority: the APB
 window of ``dk_regs`` first, then the rollback, then the snapshot. One request
-is granted per clock. The APB request passes to the bus in the cycle in which
-``dk_regs`` raises it, so the bus timing of sections 8 and 9.3 is unchanged. A
+is granted per clock, and the granted request is on the bus in the next cycle.
+An APB request that ``dk_regs`` raises in cycle ``g`` is granted in ``g``. A
 rollback or snapshot request that is not granted is held and repeated in the
 next cycle. A cycle is free for the rollback when the APB window raises no
 request in it, and free for the snapshot when neither the APB window nor the
-rollback does. The read data of every holder is combined in ``dk_ckpt`` and
-returned two cycles after the request to the requester that issued it.
+rollback does. The answer to a granted read reaches its requester three
+cycles after the grant.
 
 14.2 Checkpointed words
 -----------------------
@@ -1369,19 +1396,19 @@ A command that finds no bank in the state it acts on does nothing.
 
 A ``snap_start`` command in cycle ``t`` is taken when no snapshot or rollback
 runs, and ignored otherwise. The snapshot issues the bus reads of the words of
-section 14.2 in order: the read of word ``k`` goes out in the ``(k+1)``-th
-cycle ``u_k >= t + 1`` that is free for the snapshot. Its codeword is written
-into the bank at address ``k`` at the end of cycle ``u_k + 3``. In cycle
-``u_(W-1) + 3`` the snapshot completes: ``snap_done`` is reported and the bank
-becomes PENDING at its end.
+section 14.2 in order: the read of word ``k`` is granted in the ``(k+1)``-th
+cycle ``u_k >= t + 1`` that is free for the snapshot and is on the bus in
+``u_k + 1``. Its codeword is written into the bank at address ``k`` at the end
+of cycle ``u_k + 4``. In cycle ``u_(W-1) + 4`` the snapshot completes:
+``snap_done`` is raised and the bank becomes PENDING at its end.
 
 A snapshot is abandoned in a cycle ``a`` in which any of the following holds:
 an ``abandon`` or ``invalidate`` command, a ``rb_start`` command, an APB write
-request on the bus, a flush, or a current mode that differs from the current
-mode of the cycle before (the cycle after a strobe cycle that samples a new
-mode). From cycle ``a`` on, no read is issued and
-no RAM word is written, the bank becomes EMPTY at the end of ``a`` and
-``snap_abandon`` is reported in ``a``. An abandon in the completion cycle wins,
+request raised by ``dk_regs``, a flush, or a current mode that differs from
+the current mode of the cycle before (the cycle after a strobe cycle that
+samples a new mode). From cycle ``a`` on, no read is granted and no RAM word
+is written, the bank becomes EMPTY at the end of ``a`` and ``snap_abandon`` is
+raised in ``a``. An abandon in the completion cycle wins,
 so the last word is not written. The supervisor raises ``abandon`` for a
 flagged vector and for an MSE outside its margin.
 
@@ -1390,19 +1417,21 @@ flagged vector and for an MSE outside its margin.
 
 An ``rb_start`` command in cycle ``t`` is taken when no rollback runs (a
 running snapshot is abandoned in ``t``). With no VALID bank, ``rb_empty`` is
-reported in ``t + 1`` and nothing else happens. Otherwise the VALID bank is
+raised in ``t + 1`` and nothing else happens. Otherwise the VALID bank is
 read in address order and each word is decoded and written back over the bus:
-the write of word ``k`` goes out in the ``(k+1)``-th cycle ``u_k >= t + 3``
-that is free for the rollback, with the decoded data, and lands at the end of
-``u_k + 1`` (section 8.1). A corrected word is written with its corrected
-data and reports ``rb_corrected`` in ``u_k``. An uncorrectable word is not
-written: ``rb_uncorrectable`` is reported in ``u_k`` and the rollback ends
-there, leaving the words already written in place. After the write of the last
-word, ``rb_done`` is reported in ``u_(W-1) + 1``. A rollback changes no bank
+the write of word ``k`` is granted in the ``(k+1)``-th cycle ``u_k >= t + 3``
+that is free for the rollback, with the decoded data, is on the bus in
+``u_k + 1`` and lands at the end of ``u_k + 2`` (section 8.1). A corrected
+word is written with its corrected data and raises ``rb_corrected`` in
+``u_k``. An uncorrectable word is not written: ``rb_uncorrectable`` is raised
+in ``u_k`` and the rollback ends there, leaving the words already written in
+place. After the grant of the last word, ``rb_done`` is raised in
+``u_(W-1) + 1``. A rollback changes no bank
 state.
 
 An ``rb_stop`` command or a flush in cycle ``a`` ends a running rollback:
-from cycle ``a`` on no write is issued, and ``rb_done`` is not reported. The
+from cycle ``a`` on no write is granted, and ``rb_done`` is not raised. A
+write granted before ``a`` still lands. The
 supervisor freezes every adaptive unit while a rollback runs.
 
 14.7 Coinciding requests
@@ -1422,27 +1451,26 @@ cases.
   abandon of a running snapshot, each on the bank states the ones before
   left. A ``promote`` in the completion cycle of a snapshot finds no PENDING
   bank.
-* A ``snap_start`` in a cycle with an abandon cause of section 14.5 reports
+* A ``snap_start`` in a cycle with an abandon cause of section 14.5 raises
   ``snap_abandon`` in that cycle, empties its bank and issues no read.
 * A ``snap_start`` with a ``rb_start`` that finds a VALID bank is ignored.
 * A ``rb_start`` in a flush cycle or together with ``rb_stop`` starts nothing
-  and reports nothing when a bank is VALID, and reports ``rb_empty`` in
+  and raises nothing when a bank is VALID, and raises ``rb_empty`` in
   ``t + 1`` when none is.
 * A rollback reads the bank that was VALID in its start cycle to its end,
   whatever later commands do to the bank states.
 * An ``rb_stop`` or flush in a cycle ``u_k`` wins over word ``k``: it is not
-  written and reports nothing. In the ``rb_done`` cycle it suppresses
+  written and raises nothing. In the ``rb_done`` cycle it suppresses
   ``rb_done``.
-* ``apb_rsp`` to ``dk_regs`` carries the combined answer of the holders two
-  cycles after an APB request, read or write, and is 0 in every other cycle,
-  so the answers to the snapshot reads and rollback writes never reach
-  ``dk_regs``.
+* ``dk_regs`` takes the ORed answer of the holders only three cycles after
+  the grant of its own read, so the answers to the snapshot reads and
+  rollback writes never reach ``COEF_RDATA``.
 
 14.8 Error injection and events
 -------------------------------
 
 The register ``CKPT_INJECT`` (reset 0) inverts stored bits for test, as it
-stands in the cycle ``u_k + 3`` of the write. While ``EN`` is set, every snapshot write of word ``INDEX`` stores
+stands in the cycle ``u_k + 4`` of the write. While ``EN`` is set, every snapshot write of word ``INDEX`` stores
 its codeword with bit ``BIT_A`` inverted, and with ``DOUBLE`` set also bit
 ``BIT_B``. A bit number above 38 inverts nothing, and ``BIT_B`` equal to
 ``BIT_A`` inverts that bit once. The table below gives its fields.
@@ -1461,7 +1489,8 @@ its codeword with bit ``BIT_A`` inverted, and with ``DOUBLE`` set also bit
 
 ``dk_ckpt`` reports the events ``snap_done``, ``snap_abandon``,
 ``rb_empty``, ``rb_corrected``, ``rb_uncorrectable`` and ``rb_done`` to the
-supervisor in the cycles stated above, and to the statistics one cycle later.
+supervisor and to the statistics from a register, in the cycle after the one
+in which sections 14.5 to 14.7 raise them.
 It shows the bank states, a running snapshot and a running rollback in
 ``CKPT_STATUS`` (``[1:0]`` bank 0, ``[3:2]`` bank 1, each 0 EMPTY, 1
 PENDING, 2 VALID, ``[4]`` snapshot running, ``[5]`` rollback running). Bits 4
@@ -1652,10 +1681,11 @@ cycle with ``fr_ack_i`` high is an ignored acknowledge, reported and counted.
 request falls at the same time. An acknowledge collected at the strobe at
 which the timeout ends wins and enters READAPT.
 
-``full_retrain_o`` rises at the end of the strobe that enters FULL, and at the
-end of the flush cycle of a rate change while the current mode is not OFF,
-whatever ``REC_EN`` is. It falls at the end of a strobe cycle that samples
-OFF or QUIET, as after an incomplete precoder set (section 4.4). A rate
+``full_retrain_o`` rises at the end of the cycle after the strobe that enters
+FULL, and at the end of the cycle after the flush cycle of a rate change while
+the current mode is not OFF, whatever ``REC_EN`` is. It falls at the end of a
+strobe cycle that samples OFF or QUIET, as after an incomplete precoder set
+(section 4.4), except when it rises at the end of the same cycle. A rate
 change thus flushes (section 2.2), takes the step sizes of the new rate
 (section 13.2), invalidates both banks through the exit to IDLE, and raises
 the full-retrain request.
