@@ -29,7 +29,9 @@ rtl/rx/dk_slicer.sv
 rtl/timing/dk_strobe.sv
 rtl/timing/dk_mm_detector.sv
 rtl/timing/dk_timing.sv
+rtl/regs/dk_regs_pkg.sv
 rtl/regs/dk_counter.sv
+rtl/regs/dk_stats.sv
 rtl/regs/dk_coef_window.sv
 rtl/regs/dk_regs.sv
 rtl/super/dk_recov.sv

@@ -179,19 +179,9 @@ module dk_canc_coef
   // Saturation event, the cycle after the write
   // ==========================================================================
 
-  // A saturated update counts even when a bus write to the same word wins.
-
-  logic upd_sat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      upd_sat_q <= 1'b0;
-    end else begin
-      upd_sat_q <= upd_valid_i && (|upd_over);
-    end
-  end
-
-  assign upd_sat_o = upd_sat_q;
+  // The update of this cycle saturates. It counts even when a bus write to
+  // the same word wins, and the canceller registers it with its event.
+  assign upd_sat_o = upd_valid_i && (|upd_over);
 
   // ==========================================================================
   // Assertions

@@ -213,7 +213,8 @@ module dk_echo
   mode_e                             canc_mode_q;
   flags_t                            canc_flags_q;
   logic [Lanes-1:0][CancWidth-1:0]   canc_data_q;
-  logic [EvtDepth-1:0]               evt_q;
+  logic [EvtDepth-2:0]               evt_q;
+  logic                              sat_evt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,21 +292,30 @@ module dk_echo
   // Saturation event
   // ==========================================================================
 
-  // The event travels with its vector to the statistics cycle. A flush
-  // clears the line, and the bit leaving in the flush cycle itself is masked
-  // because the flush is not known a cycle ahead.
+  // The event travels with its vector to the statistics cycle, and update
+  // saturations join it in the cycle after their write. A flush clears the
+  // line. The bit leaving in the flush cycle itself is masked by the
+  // statistics and the supervisor, because the flush is not known a cycle
+  // ahead and the event leaves from a register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_q <= '0;
     end else if (ctrl_i.flush) begin
       evt_q <= '0;
     end else begin
-      evt_q <= {evt_q[EvtDepth-2:0], s1_valid_q && (s1_sat_q || (|canc_sat))};
+      evt_q <= {evt_q[EvtDepth-3:0], s1_valid_q && (s1_sat_q || (|canc_sat))};
     end
   end
 
-  // update saturations join in the cycle after their write
-  assign sat_evt_o = (evt_q[EvtDepth-1] || upd_sat) && !ctrl_i.flush;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_evt_q <= 1'b0;
+    end else begin
+      sat_evt_q <= (evt_q[EvtDepth-2] && !ctrl_i.flush) || upd_sat;
+    end
+  end
+
+  assign sat_evt_o = sat_evt_q;
 
   // ==========================================================================
   // Assertions

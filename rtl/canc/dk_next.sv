@@ -101,7 +101,8 @@ module dk_next
     );
   end : g_canc
 
-  assign rep_valid_o = &rep_valid;
+  // the three replicas move in step, so one valid bit stands for all
+  assign rep_valid_o = rep_valid[0];
 
   // ==========================================================================
   // Adaptation
@@ -160,9 +161,12 @@ module dk_next
   // Saturation event
   // ==========================================================================
 
-  // A flush clears the line, and the bit leaving in the flush cycle itself is
-  // masked because the flush is not known a cycle ahead.
-  logic [EvtDepth-1:0] evt_q;
+  // Update saturations join the event in the cycle after their write. A
+  // flush clears the line. The bit leaving in the flush cycle itself is
+  // masked by the statistics and the supervisor, because the flush is not
+  // known a cycle ahead and the event leaves from a register.
+  logic [EvtDepth-2:0] evt_q;
+  logic                sat_evt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,12 +174,19 @@ module dk_next
     end else if (ctrl_i.flush) begin
       evt_q <= '0;
     end else begin
-      evt_q <= {evt_q[EvtDepth-2:0], rep_valid_o && (|rep_sat)};
+      evt_q <= {evt_q[EvtDepth-3:0], rep_valid_o && (|rep_sat)};
     end
   end
 
-  // update saturations join in the cycle after their write
-  assign sat_evt_o = (evt_q[EvtDepth-1] || upd_sat) && !ctrl_i.flush;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_evt_q <= 1'b0;
+    end else begin
+      sat_evt_q <= (evt_q[EvtDepth-2] && !ctrl_i.flush) || upd_sat;
+    end
+  end
+
+  assign sat_evt_o = sat_evt_q;
 
   // ==========================================================================
   // Assertions

@@ -16,19 +16,17 @@ module dk_ckpt
   /* verilator lint_on SYNCASYNCNET */
   input ctrl_t ctrl_i,
 
-  // APB window requester and its read data
-  input  cbus_req_t apb_req_i,
-  output cbus_rsp_t apb_rsp_o,
+  // APB window requester
+  input cbus_req_t apb_req_i,
 
-  // coefficient bus to the holders
-  output cbus_req_t                   cbus_req_o,
-  input  cbus_rsp_t [CbusHolders-1:0] cbus_rsp_i,
+  // coefficient bus to the holders and their ORed answers
+  output cbus_req_t cbus_req_o,
+  input  cbus_rsp_t cbus_rsp_i,
 
   // commands, configuration, events and status
   input  ckpt_cmd_t    cmd_i,
   input  ckpt_inject_t inject_i,
   output ckpt_evt_t    evt_o,
-  output ckpt_evt_t    stat_o,
   output ckpt_status_t status_o
 );
 
@@ -48,6 +46,7 @@ module dk_ckpt
   logic                            rb_bank_d;
   mode_e                           mode_q;
   logic                            rb_empty_q;
+  ckpt_evt_t                       evt_d;
   ckpt_evt_t                       evt_q;
 
   ckpt_cmd_t                       cmd;
@@ -63,7 +62,6 @@ module dk_ckpt
   cbus_req_t                       snap_req;
   logic                            rb_grant;
   logic                            snap_grant;
-  logic        [CbusDataWidth-1:0] rdata;
 
   logic        [CbusAddrWidth-1:0] list_addr;
   logic                            list_last;
@@ -209,10 +207,7 @@ module dk_ckpt
     .snap_req_i  (snap_req),
     .rb_grant_o  (rb_grant),
     .snap_grant_o(snap_grant),
-    .cbus_req_o  (cbus_req_o),
-    .cbus_rsp_i  (cbus_rsp_i),
-    .apb_rsp_o   (apb_rsp_o),
-    .rdata_o     (rdata)
+    .cbus_req_o  (cbus_req_o)
   );
 
   // ==========================================================================
@@ -234,7 +229,7 @@ module dk_ckpt
     .step_o     (snap_step),
     .req_o      (snap_req),
     .grant_i    (snap_grant),
-    .rdata_i    (rdata),
+    .rdata_i    (cbus_rsp_i.rdata),
     .inject_i   (inject_i),
     .ram_we_o   (snap_we),
     .ram_addr_o (snap_addr),
@@ -292,31 +287,31 @@ module dk_ckpt
   // ==========================================================================
 
   always_comb begin
-    evt_o                  = '0;
-    evt_o.snap_done        = snap_done;
-    evt_o.snap_abandon     = snap_abandoned;
-    evt_o.rb_empty         = rb_empty_q;
-    evt_o.rb_corrected     = rb_corrected;
-    evt_o.rb_uncorrectable = rb_uncorrectable;
-    evt_o.rb_done          = rb_done;
+    evt_d                  = '0;
+    evt_d.snap_done        = snap_done;
+    evt_d.snap_abandon     = snap_abandoned;
+    evt_d.rb_empty         = rb_empty_q;
+    evt_d.rb_corrected     = rb_corrected;
+    evt_d.rb_uncorrectable = rb_uncorrectable;
+    evt_d.rb_done          = rb_done;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_q <= '0;
     end else begin
-      evt_q <= evt_o;
+      evt_q <= evt_d;
     end
   end
 
-  assign stat_o             = evt_q;
+  assign evt_o              = evt_q;
   assign status_o.bank      = bank_q;
   assign status_o.snap_busy = snap_busy;
   assign status_o.rb_busy   = rb_busy;
 
-  // strobe and rate are not used
-  logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl_i.strobe, ctrl_i.rate};
+  // strobe and rate are not used, the snapshot tracks its own reads
+  logic unused_in;
+  assign unused_in = ^{ctrl_i.strobe, ctrl_i.rate, cbus_rsp_i.hit};
 
   // ==========================================================================
   // Assertions
@@ -331,9 +326,9 @@ module dk_ckpt
   `DK_ASSERT(a_no_ram_write_in_rb, rb_busy |-> (ram_we == '0), clk_i, rst_ni)
   `DK_ASSERT(a_snap_bank_empty, snap_busy |-> (bank_q[snap_bank_q] == BankEmpty), clk_i, rst_ni)
   `DK_ASSERT(a_ram_write_in_snap, (ram_we != '0) |-> snap_busy, clk_i, rst_ni)
-  `DK_ASSERT(a_rb_write_only, rb_grant |-> cbus_req_o.write && !rb_uncorrectable, clk_i, rst_ni)
-  `DK_ASSERT(a_snap_read_only, snap_grant |-> !cbus_req_o.write, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)
+  `DK_ASSERT(a_rb_write_only, rb_grant |-> rb_req.write && !rb_uncorrectable, clk_i, rst_ni)
+  `DK_ASSERT(a_snap_read_only, snap_grant |-> !snap_req.write, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_evt_known, evt_d, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_status_known, status_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_req_known, cbus_req_o.valid, clk_i, rst_ni)
 

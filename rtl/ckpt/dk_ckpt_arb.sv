@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_ckpt_arb.sv : coefficient bus arbiter and read data return
+// dk_ckpt_arb.sv : coefficient bus arbiter and bus register
 // ============================================================================
 
 `include "dk_assert.svh"
@@ -20,17 +20,12 @@ module dk_ckpt_arb
   output logic      rb_grant_o,
   output logic      snap_grant_o,
 
-  // bus to the holders
-  output cbus_req_t                   cbus_req_o,
-  input  cbus_rsp_t [CbusHolders-1:0] cbus_rsp_i,
-
-  // read data: the APB window's own, the combined word for the others
-  output cbus_rsp_t                     apb_rsp_o,
-  output logic      [CbusDataWidth-1:0] rdata_o
+  // bus to the holders, one cycle after the grant
+  output cbus_req_t cbus_req_o
 );
 
-  logic      [CbusLatency-1:0] apb_q;
-  cbus_rsp_t                   combined;
+  cbus_req_t req_d;
+  cbus_req_t req_q;
 
   // ==========================================================================
   // Grant
@@ -41,47 +36,36 @@ module dk_ckpt_arb
 
   always_comb begin
     if (apb_req_i.valid) begin
-      cbus_req_o = apb_req_i;
+      req_d = apb_req_i;
     end else if (rb_req_i.valid) begin
-      cbus_req_o = rb_req_i;
+      req_d = rb_req_i;
     end else if (snap_req_i.valid) begin
-      cbus_req_o = snap_req_i;
+      req_d = snap_req_i;
     end else begin
-      cbus_req_o = '0;
+      req_d = '0;
     end
   end
 
   // ==========================================================================
-  // Read data of the holders
+  // Bus register
   // ==========================================================================
-
-  always_comb begin
-    combined = '0;
-    for (int unsigned h = 0; h < CbusHolders; h++) begin
-      if (cbus_rsp_i[h].hit) begin
-        combined.hit   = 1'b1;
-        combined.rdata = combined.rdata | cbus_rsp_i[h].rdata;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apb_q <= '0;
+      req_q <= '0;
     end else begin
-      apb_q <= {apb_q[CbusLatency-2:0], apb_req_i.valid};
+      req_q <= req_d;
     end
   end
 
-  assign apb_rsp_o = apb_q[CbusLatency-1] ? combined : '0;
-  assign rdata_o   = combined.rdata;
+  assign cbus_req_o = req_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   `DK_ASSERT(a_one_request, $onehot0({apb_req_i.valid, rb_grant_o, snap_grant_o}), clk_i, rst_ni)
-  `DK_ASSERT(a_apb_passes, apb_req_i.valid |-> (cbus_req_o == apb_req_i), clk_i, rst_ni)
+  `DK_ASSERT(a_apb_passes, apb_req_i.valid |=> (cbus_req_o == $past(apb_req_i)), clk_i, rst_ni)
   `DK_ASSERT(a_idle_bus_clear, !cbus_req_o.valid |-> (cbus_req_o == '0), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_req_valid_known, cbus_req_o.valid, clk_i, rst_ni)
 

@@ -40,9 +40,12 @@ module dk_ckpt_snap
   localparam int unsigned Words = ckpt_words_of(ApBuild);
   localparam logic [CkptAddrWidth-1:0] LastWord = CkptAddrWidth'(Words - 1);
 
+  // the arbiter's bus register, then the holder's two cycles
+  localparam int unsigned ReadDepth = CbusLatency + 1;
+
   logic                     busy_q;
   logic                     issue_q;
-  logic [  CbusLatency-1:0] read_q;
+  logic [    ReadDepth-1:0] read_q;
   logic                     write_q;
   logic [CkptAddrWidth-1:0] word_q;
   logic [CkptCodeWidth-1:0] code_q;
@@ -105,8 +108,8 @@ module dk_ckpt_snap
         end else if (grant_i && last_i) begin
           issue_q <= 1'b0;
         end
-        read_q  <= {read_q[CbusLatency-2:0], grant_i};
-        write_q <= read_q[CbusLatency-1];
+        read_q  <= {read_q[ReadDepth-2:0], grant_i};
+        write_q <= read_q[ReadDepth-1];
         if (write_q) begin
           word_q <= word_q + CkptAddrWidth'(1);
         end
@@ -115,7 +118,7 @@ module dk_ckpt_snap
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q[CbusLatency-1]) begin
+    if (read_q[ReadDepth-1]) begin
       code_q <= code;
     end
   end
@@ -149,7 +152,7 @@ module dk_ckpt_snap
   `DK_ASSERT(a_start_idle, start_i |-> !busy_q, clk_i, rst_ni)
   `DK_ASSERT(a_grant_requested, grant_i |-> req_o.valid, clk_i, rst_ni)
   `DK_ASSERT(a_last_read_is_last_word,
-             (grant_i && last_i) |-> ##(CbusLatency+1) (!write_q || write_last), clk_i, rst_ni)
+             (grant_i && last_i) |-> ##(ReadDepth+1) (!write_q || write_last), clk_i, rst_ni)
   `DK_ASSERT(a_no_write_idle, write_q |-> busy_q, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_ram_we_known, ram_we_o, clk_i, rst_ni)
 

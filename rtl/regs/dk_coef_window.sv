@@ -31,7 +31,7 @@ module dk_coef_window
   output logic [31:0]                   coef_rdata_o,
   output logic                          commit_o,
 
-  // coefficient bus request and its read data, both through the arbiter
+  // coefficient bus request to the arbiter, the ORed answers of the holders
   output cbus_req_t                     cbus_req_o,
   input  cbus_rsp_t                     cbus_rsp_i
 );
@@ -40,6 +40,9 @@ module dk_coef_window
   localparam int unsigned NextTaps   = next_taps_of(ApBuild);
   localparam int unsigned AutoIncBit = 31;
   localparam logic [31:0] AddrMask   = 32'h8000_1FFF;
+
+  // request register, arbiter register, then the holder's two cycles
+  localparam int unsigned ReadDepth = CbusLatency + 2;
 
   // ==========================================================================
   // Address map
@@ -76,7 +79,6 @@ module dk_coef_window
 
   logic [31:0]              addr_q;
   logic [31:0]              addr_d;
-  logic [31:0]              issue_addr;
   logic [31:0]              wdata_q;
   logic [31:0]              rdata_q;
   logic                     armed_q;
@@ -90,10 +92,10 @@ module dk_coef_window
   logic                     next_mapped;
 
   logic                     read_busy_q;
-  logic                     read_req_q;
-  logic                     read_wait_q;
-  logic                     read_rsp_q;
-  logic [CbusAddrWidth-1:0] read_addr_q;
+  logic [ReadDepth-1:0]     read_q;
+  logic                     read_rsp;
+  cbus_req_t                req_d;
+  cbus_req_t                req_q;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -101,28 +103,23 @@ module dk_coef_window
     end
   end
 
-  // The armed write goes out in the commit strobe itself, so the bus request
-  // is not registered on this path. Window accesses wait through the commit
-  // strobe and decide in the cycle after it, while a waiting read command is
-  // launched from the strobe so that its request follows the write directly.
+  // The armed write is issued in the commit strobe and its request leaves
+  // from a register in the cycle after. Window accesses wait through the
+  // commit strobe and decide in the cycle after it, so a read command is
+  // never launched together with the write and its request follows it.
   assign pending  = commit_q && armed_q;
   assign issue    = strobe_i && pending;
   assign read_cmd = sel_cmd_i && write_i && strb_i[0] && wdata_i[0];
 
-  // A read command in the commit strobe reads the word after the issued write
   always_comb begin
-    issue_addr = addr_q;
-    if (issue && addr_q[AutoIncBit]) begin
-      issue_addr[CbusAddrWidth-1:0] = addr_q[CbusAddrWidth-1:0] + CbusAddrWidth'(1);
-    end
-    addr_d = issue_addr;
-    if (launch && addr_q[AutoIncBit]) begin
-      addr_d[CbusAddrWidth-1:0] = issue_addr[CbusAddrWidth-1:0] + CbusAddrWidth'(1);
+    addr_d = addr_q;
+    if ((issue || launch) && addr_q[AutoIncBit]) begin
+      addr_d[CbusAddrWidth-1:0] = addr_q[CbusAddrWidth-1:0] + CbusAddrWidth'(1);
     end
   end
 
-  assign next_mapped = coef_mapped(issue_addr[CbusAddrWidth-1:0]);
-  assign launch      = xfer_i && read_cmd && !read_busy_q && (!pending || issue) && next_mapped;
+  assign next_mapped = coef_mapped(addr_q[CbusAddrWidth-1:0]);
+  assign launch      = xfer_i && read_cmd && !read_busy_q && !pending && next_mapped;
 
   // ==========================================================================
   // Wait and error
@@ -132,10 +129,10 @@ module dk_coef_window
     wait_o  = 1'b0;
     error_o = 1'b0;
     if (read_cmd) begin
-      if (pending && !(issue && next_mapped)) begin
+      if (pending) begin
         wait_o = 1'b1;
       end else if (read_busy_q) begin
-        wait_o = !read_rsp_q;
+        wait_o = !read_rsp;
       end else begin
         wait_o  = next_mapped;
         error_o = !next_mapped;
@@ -151,25 +148,21 @@ module dk_coef_window
   // Read command
   // ==========================================================================
 
+  assign read_rsp = read_q[ReadDepth-1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_busy_q <= 1'b0;
-      read_req_q  <= 1'b0;
-      read_wait_q <= 1'b0;
-      read_rsp_q  <= 1'b0;
-      read_addr_q <= '0;
+      read_q      <= '0;
       rdata_q     <= '0;
     end else begin
-      read_req_q  <= launch;
-      read_wait_q <= read_req_q;
-      read_rsp_q  <= read_wait_q;
+      read_q <= {read_q[ReadDepth-2:0], launch};
       if (launch) begin
         read_busy_q <= 1'b1;
-        read_addr_q <= issue_addr[CbusAddrWidth-1:0];
       end else if (done_i && sel_cmd_i) begin
         read_busy_q <= 1'b0;
       end
-      if (read_rsp_q) begin
+      if (read_rsp) begin
         rdata_q <= cbus_rsp_i.rdata;
       end
     end
@@ -211,18 +204,31 @@ module dk_coef_window
   assign coef_wdata_o = wdata_q;
   assign coef_rdata_o = rdata_q;
 
+  // ==========================================================================
+  // Bus request register
+  // ==========================================================================
+
   always_comb begin
-    cbus_req_o = '0;
+    req_d = '0;
+    if (issue || launch) begin
+      req_d.valid = 1'b1;
+      req_d.write = issue;
+      req_d.addr  = addr_q[CbusAddrWidth-1:0];
+    end
     if (issue) begin
-      cbus_req_o.valid = 1'b1;
-      cbus_req_o.write = 1'b1;
-      cbus_req_o.addr  = addr_q[CbusAddrWidth-1:0];
-      cbus_req_o.wdata = wdata_q;
-    end else if (read_req_q) begin
-      cbus_req_o.valid = 1'b1;
-      cbus_req_o.addr  = read_addr_q;
+      req_d.wdata = wdata_q;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= req_d;
+    end
+  end
+
+  assign cbus_req_o = req_q;
 
   // ==========================================================================
   // Assertions
@@ -230,8 +236,8 @@ module dk_coef_window
 
   // The assertion macros sample the reset as data in disable iff.
   /* verilator lint_off SYNCASYNCNET */
-  `DK_ASSERT(a_one_request, !(issue && read_req_q), clk_i, rst_ni)
-  `DK_ASSERT(a_read_hit, read_rsp_q |-> cbus_rsp_i.hit, clk_i, rst_ni)
+  `DK_ASSERT(a_one_request, !(issue && launch), clk_i, rst_ni)
+  `DK_ASSERT(a_read_hit, read_rsp |-> cbus_rsp_i.hit, clk_i, rst_ni)
   `DK_ASSERT(a_no_done_while_pending,
              !(pending && done_i && (sel_addr_i || sel_wdata_i || sel_cmd_i)), clk_i, rst_ni)
   `DK_ASSERT(a_read_busy_one, !(launch && read_busy_q), clk_i, rst_ni)

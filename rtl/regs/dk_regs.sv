@@ -1,11 +1,12 @@
 // ============================================================================
-// dk_regs.sv : APB4 register file, statistics and interrupts
+// dk_regs.sv : APB4 register file and coefficient window
 // ============================================================================
 
 `include "dk_assert.svh"
 
 module dk_regs
   import dk_pkg::*;
+  import dk_regs_pkg::*;
 #(
   parameter bit ApBuild = 1'b0
 ) (
@@ -44,105 +45,18 @@ module dk_regs
   input  logic [NumPairs-1:0]                 dfe_sat_i,
   input  exp_evt_t                            exp_evt_i,
   input  super_status_t                       super_status_i,
-  input  ckpt_evt_t                           ckpt_stat_i,
+  input  ckpt_evt_t                           ckpt_evt_i,
   input  rec_evt_t                            rec_evt_i,
 
   // status
   input  logic [NumPairs-1:0]                 thp_ready_i,
   input  logic                                full_retrain_i,
   input  logic [NumPairs-1:0][MseWidth-1:0]   mse_i,
-  input  logic [NumPairs-1:0][MseWidth-1:0]   margin_i,
   input  logic [NumPairs-1:0][PhaseWidth-1:0] phase_i,
   input  ckpt_status_t                        ckpt_status_i,
   input  rec_status_t                         rec_status_i,
   output logic                                irq_o
 );
-
-  // ==========================================================================
-  // Register map
-  // ==========================================================================
-
-  localparam logic [11:0] AddrId             = 12'h000;
-  localparam logic [11:0] AddrBuild          = 12'h004;
-  localparam logic [11:0] AddrStatus         = 12'h008;
-  localparam logic [11:0] AddrCtrl           = 12'h00C;
-  localparam logic [11:0] AddrCommit         = 12'h010;
-  localparam logic [11:0] AddrLoopStep       = 12'h014;
-  localparam logic [11:0] AddrTimStep        = 12'h018;
-  localparam logic [11:0] AddrLoopStepLive   = 12'h01C;
-  localparam logic [11:0] AddrTimStepLive    = 12'h020;
-  localparam logic [11:0] AddrAgcTarget      = 12'h024;
-  localparam logic [11:0] AddrImpCfg         = 12'h028;
-  localparam logic [11:0] AddrTimLimit       = 12'h02C;
-  localparam logic [11:0] AddrMseTarget      = 12'h030;
-  localparam logic [11:0] AddrAdaptCtrl      = 12'h034;
-  localparam logic [11:0] AddrCancStep       = 12'h038;
-  localparam logic [11:0] AddrFfeStep        = 12'h03C;
-  localparam logic [11:0] AddrCoefAddr       = 12'h040;
-  localparam logic [11:0] AddrCoefWdata      = 12'h044;
-  localparam logic [11:0] AddrCoefRdata      = 12'h048;
-  localparam logic [11:0] AddrCoefCmd        = 12'h04C;
-  localparam logic [11:0] AddrIrqStatus      = 12'h050;
-  localparam logic [11:0] AddrIrqEnable      = 12'h054;
-  localparam logic [11:0] AddrCancStepLive   = 12'h058;
-  localparam logic [11:0] AddrFfeStepLive    = 12'h05C;
-  localparam logic [11:0] AddrUnderrunCnt    = 12'h060;
-  localparam logic [11:0] AddrLoadErrCnt     = 12'h064;
-  localparam logic [11:0] AddrTimSatCnt      = 12'h068;
-  localparam logic [11:0] AddrSchedHold      = 12'h070;
-  localparam logic [11:0] AddrSchedSettle    = 12'h074;
-  localparam logic [11:0] AddrFfeInit        = 12'h078;
-  localparam logic [11:0] AddrExportMse      = 12'h07C;
-  localparam logic [11:0] AddrExportDwell    = 12'h080;
-  localparam logic [11:0] AddrSuperStatus    = 12'h084;
-  localparam logic [11:0] AddrExpLimitCnt    = 12'h088;
-  localparam logic [11:0] AddrCkptStatus     = 12'h08C;
-  localparam logic [11:0] AddrCkptInject     = 12'h090;
-  localparam logic [11:0] AddrRecStatus      = 12'h094;
-  localparam logic [11:0] AddrRecCeil        = 12'h098;
-  localparam logic [11:0] AddrRecDiv         = 12'h09C;
-  localparam logic [11:0] AddrRecSat         = 12'h0A0;
-  localparam logic [11:0] AddrRecSnap        = 12'h0A4;
-  localparam logic [11:0] AddrRecVerify      = 12'h0A8;
-  localparam logic [11:0] AddrRecRetrain     = 12'h0AC;
-  localparam logic [11:0] AddrRecLimit       = 12'h0B0;
-  localparam logic [11:0] AddrEccCorrCnt     = 12'h0B4;
-  localparam logic [11:0] AddrEccUncorrCnt   = 12'h0B8;
-  localparam logic [11:0] AddrSnapDoneCnt    = 12'h0BC;
-  localparam logic [11:0] AddrSnapAbandonCnt = 12'h0C0;
-  localparam logic [11:0] AddrSnapPromoteCnt = 12'h0C4;
-  localparam logic [11:0] AddrRollbackCnt    = 12'h0C8;
-  localparam logic [11:0] AddrFastRetrainCnt = 12'h0CC;
-  localparam logic [11:0] AddrFullRetrainCnt = 12'h0D0;
-  localparam logic [11:0] AddrAckIgnoredCnt  = 12'h0D4;
-
-  localparam logic [11:0] AddrPairBase       = 12'h100;
-  localparam logic [11:0] AddrPairEnd        = 12'h200;
-
-  // pair registers, word index inside the pair block
-  typedef enum logic [3:0] {
-    PairSatCond    = 4'd0,
-    PairSatEcho    = 4'd1,
-    PairSatNext    = 4'd2,
-    PairSatFfe     = 4'd3,
-    PairClipCnt    = 4'd4,
-    PairImpCnt     = 4'd5,
-    PairAdcMissCnt = 4'd6,
-    PairAdcOffCnt  = 4'd7,
-    PairTlossCnt   = 4'd8,
-    PairMse        = 4'd9,
-    PairSnrMargin  = 4'd10,
-    PairPhase      = 4'd11,
-    PairSatDfe     = 4'd12,
-    PairMseRef     = 4'd13
-  } pair_reg_e;
-
-  localparam int unsigned PairRegs   = 14;
-  localparam int unsigned CountWidth = 16;
-
-  function automatic logic pair_counter(input logic [3:0] index);
-    return (index < PairMse) || (index == PairSatDfe);
-  endfunction
 
   localparam logic [31:0] IdValue         = 32'h444B_0100;
   localparam logic [31:0] BuildValue      = {16'(echo_taps_of(ApBuild)),
@@ -187,43 +101,7 @@ module dk_regs
   localparam logic [31:0] RecCeilMask     = 32'h0007_1FFF;
   localparam logic [31:0] RecWordMask     = 32'hFFFF_FFFF;
   localparam logic [31:0] RecLimitMask    = 32'h00FF_FFFF;
-  localparam logic [31:0] IrqMask         = 32'h0003_FFFF;
 
-  // interrupt status bits
-  localparam int unsigned IrqAdcMissing     = 0;
-  localparam int unsigned IrqAdcOffstrobe   = 1;
-  localparam int unsigned IrqUnderrun       = 2;
-  localparam int unsigned IrqLoadError      = 3;
-  localparam int unsigned IrqThpIncomplete  = 4;
-  localparam int unsigned IrqRateRefused    = 5;
-  localparam int unsigned IrqTimingLoss     = 6;
-  localparam int unsigned IrqSaturation     = 7;
-  localparam int unsigned IrqExportDone     = 8;
-  localparam int unsigned IrqExportAbort    = 9;
-  localparam int unsigned IrqEccCorrected   = 10;
-  localparam int unsigned IrqEccUncorrected = 11;
-  localparam int unsigned IrqSnapPromoted   = 12;
-  localparam int unsigned IrqSnapAbandoned  = 13;
-  localparam int unsigned IrqRollback       = 14;
-  localparam int unsigned IrqFastRetrain    = 15;
-  localparam int unsigned IrqFullRetrain    = 16;
-  localparam int unsigned IrqAckIgnored     = 17;
-  localparam int unsigned IrqBits           = 18;
-
-  // recovery and checkpoint counters in address order from ECC_CORR_CNT
-  typedef enum logic [3:0] {
-    CountEccCorrected     = 4'd0,
-    CountEccUncorrectable = 4'd1,
-    CountSnapDone         = 4'd2,
-    CountSnapAbandon      = 4'd3,
-    CountSnapPromote      = 4'd4,
-    CountRollback         = 4'd5,
-    CountFastRetrain      = 4'd6,
-    CountFullRetrain      = 4'd7,
-    CountAckIgnored       = 4'd8
-  } rec_count_e;
-
-  localparam int unsigned RecCounts = 9;
 
   // ==========================================================================
   // Decode
@@ -390,7 +268,6 @@ module dk_regs
   logic [31:0] ffe_init_q;
   logic [31:0] export_mse_q;
   logic [31:0] export_dwell_q;
-  logic [31:0] irq_enable_q;
   logic [31:0] ckpt_inject_q;
   logic [31:0] rec_ceil_q;
   logic [31:0] rec_div_q;
@@ -431,7 +308,6 @@ module dk_regs
       ffe_init_q     <= FfeInitReset;
       export_mse_q   <= ExpMseReset;
       export_dwell_q <= ExpDwellReset;
-      irq_enable_q   <= '0;
       ckpt_inject_q  <= '0;
       rec_ceil_q     <= RecCeilReset;
       rec_div_q      <= RecDivReset;
@@ -464,7 +340,6 @@ module dk_regs
           AddrFfeInit:     ffe_init_q     <= merge(ffe_init_q, FfeInitMask);
           AddrExportMse:   export_mse_q   <= merge(export_mse_q, ExpMseMask);
           AddrExportDwell: export_dwell_q <= merge(export_dwell_q, ExpDwellMask);
-          AddrIrqEnable:   irq_enable_q   <= merge(irq_enable_q, IrqMask);
           AddrCkptInject:  ckpt_inject_q  <= merge(ckpt_inject_q, CkptInjectMask);
           AddrRecCeil:     rec_ceil_q     <= limit_ceil(merge(rec_ceil_q, RecCeilMask));
           AddrRecDiv:      rec_div_q      <= merge(rec_div_q, RecWordMask);
@@ -545,195 +420,34 @@ module dk_regs
   end
 
   // ==========================================================================
-  // Interrupts
+  // Statistics and interrupts
   // ==========================================================================
 
-  logic [IrqBits-1:0]  irq_event;
-  logic [IrqBits-1:0]  irq_clear;
-  logic [IrqBits-1:0]  irq_status_q;
-  logic                irq_q;
+  logic [31:0] stats_rdata;
 
-  // Receive and timing events arrive from registers without the flush mask,
-  // which is applied here because no event is reported in the flush cycle.
-  cond_evt_t [NumPairs-1:0] cond_evt;
-  logic [NumPairs-1:0]      tloss_evt;
-  logic                     tim_sat_evt;
-  logic [NumPairs-1:0]      pair_sat;
-
-  always_comb begin
-    for (int p = 0; p < NumPairs; p++) begin
-      cond_evt[p] = ctrl_i.flush ? '0 : cond_evt_i[p];
-      pair_sat[p] = cond_evt[p].sat || echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p]
-                    || dfe_sat_i[p];
-    end
-    tloss_evt   = ctrl_i.flush ? '0 : tloss_evt_i;
-    tim_sat_evt = tim_sat_i && !ctrl_i.flush;
-
-    irq_event = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      irq_event[IrqAdcMissing]   |= cond_evt[p].adc_missing;
-      irq_event[IrqAdcOffstrobe] |= cond_evt[p].adc_offstrobe;
-    end
-    irq_event[IrqUnderrun]       = tx_evt_i.underrun;
-    irq_event[IrqLoadError]      = tx_evt_i.load_error;
-    irq_event[IrqThpIncomplete]  = tx_evt_i.incomplete;
-    irq_event[IrqRateRefused]    = rate_refused_i;
-    irq_event[IrqTimingLoss]     = |tloss_evt;
-    irq_event[IrqSaturation]     = |pair_sat || tim_sat_evt;
-    irq_event[IrqExportDone]     = exp_evt_i.done;
-    irq_event[IrqExportAbort]    = exp_evt_i.aborted;
-    irq_event[IrqEccCorrected]   = ckpt_stat_i.rb_corrected;
-    irq_event[IrqEccUncorrected] = ckpt_stat_i.rb_uncorrectable;
-    irq_event[IrqSnapPromoted]   = rec_evt_i.promoted;
-    irq_event[IrqSnapAbandoned]  = ckpt_stat_i.snap_abandon;
-    irq_event[IrqRollback]       = rec_evt_i.rollback;
-    irq_event[IrqFastRetrain]    = rec_evt_i.fast_retrain;
-    irq_event[IrqFullRetrain]    = rec_evt_i.full_retrain;
-    irq_event[IrqAckIgnored]     = rec_evt_i.ack_ignored;
-  end
-
-  assign irq_clear = (write && (addr == AddrIrqStatus) && pstrb_i[0]) ? pwdata_i[IrqBits-1:0] : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
-      irq_q        <= |(irq_status_q & irq_enable_q[IrqBits-1:0]);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // ==========================================================================
-  // Statistics counters
-  // ==========================================================================
-
-  logic                  clear;
-  logic [CountWidth-1:0] underrun_count;
-  logic [CountWidth-1:0] load_error_count;
-  logic [CountWidth-1:0] tim_sat_count;
-  logic [CountWidth-1:0] limit_count;
-  logic [NumPairs-1:0][PairRegs-1:0][CountWidth-1:0] pair_count;
-
-  assign clear = write && pstrb_i[0];
-
-  dk_counter #(
-    .Width (CountWidth)
-  ) u_underrun_count (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .clear_i (clear && (addr == AddrUnderrunCnt)),
-    .event_i (tx_evt_i.underrun),
-    .count_o (underrun_count)
+  dk_stats u_stats (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (ctrl_i.flush),
+    .write_i       (write),
+    .addr_i        (addr),
+    .wdata_i       (pwdata_i[IrqBits-1:0]),
+    .strb_i        (pstrb_i),
+    .cond_evt_i    (cond_evt_i),
+    .echo_sat_i    (echo_sat_i),
+    .next_sat_i    (next_sat_i),
+    .ffe_sat_i     (ffe_sat_i),
+    .dfe_sat_i     (dfe_sat_i),
+    .tx_evt_i      (tx_evt_i),
+    .rate_refused_i(rate_refused_i),
+    .tloss_evt_i   (tloss_evt_i),
+    .tim_sat_i     (tim_sat_i),
+    .exp_evt_i     (exp_evt_i),
+    .ckpt_evt_i    (ckpt_evt_i),
+    .rec_evt_i     (rec_evt_i),
+    .rdata_o       (stats_rdata),
+    .irq_o         (irq_o)
   );
-
-  dk_counter #(
-    .Width (CountWidth)
-  ) u_load_error_count (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .clear_i (clear && (addr == AddrLoadErrCnt)),
-    .event_i (tx_evt_i.load_error),
-    .count_o (load_error_count)
-  );
-
-  dk_counter #(
-    .Width (CountWidth)
-  ) u_tim_sat_count (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .clear_i (clear && (addr == AddrTimSatCnt)),
-    .event_i (tim_sat_evt),
-    .count_o (tim_sat_count)
-  );
-
-  dk_counter #(
-    .Width (CountWidth)
-  ) u_limit_count (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .clear_i (clear && (addr == AddrExpLimitCnt)),
-    .event_i (exp_evt_i.limit),
-    .count_o (limit_count)
-  );
-
-  // Checkpoint and recovery events already arrive in their counting cycle,
-  // so they are neither delayed nor masked by the flush here. rb_empty and
-  // rb_done have no counter.
-  logic [RecCounts-1:0]                 rec_event;
-  logic [RecCounts-1:0][CountWidth-1:0] rec_count;
-  logic                                 rec_in_range;
-  logic [3:0]                           rec_index;
-
-  always_comb begin
-    rec_event                        = '0;
-    rec_event[CountEccCorrected]     = ckpt_stat_i.rb_corrected;
-    rec_event[CountEccUncorrectable] = ckpt_stat_i.rb_uncorrectable;
-    rec_event[CountSnapDone]         = ckpt_stat_i.snap_done;
-    rec_event[CountSnapAbandon]      = ckpt_stat_i.snap_abandon;
-    rec_event[CountSnapPromote]      = rec_evt_i.promoted;
-    rec_event[CountRollback]         = rec_evt_i.rollback;
-    rec_event[CountFastRetrain]      = rec_evt_i.fast_retrain;
-    rec_event[CountFullRetrain]      = rec_evt_i.full_retrain;
-    rec_event[CountAckIgnored]       = rec_evt_i.ack_ignored;
-  end
-
-  assign rec_in_range = (addr >= AddrEccCorrCnt) && (addr <= AddrAckIgnoredCnt);
-  assign rec_index    = 4'((addr - AddrEccCorrCnt) >> 2);
-
-  for (genvar c = 0; c < RecCounts; c++) begin : g_rec_count
-    dk_counter #(
-      .Width (CountWidth)
-    ) u_count (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear && rec_in_range && (rec_index == 4'(c))),
-      .event_i (rec_event[c]),
-      .count_o (rec_count[c])
-    );
-  end : g_rec_count
-
-  logic unused_ckpt_stat;
-  assign unused_ckpt_stat = ckpt_stat_i.rb_empty ^ ckpt_stat_i.rb_done;
-
-  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    logic [PairRegs-1:0] pair_event;
-
-    always_comb begin
-      pair_event                 = '0;
-      pair_event[PairSatCond]    = cond_evt[p].sat;
-      pair_event[PairSatEcho]    = echo_sat_i[p];
-      pair_event[PairSatNext]    = next_sat_i[p];
-      pair_event[PairSatFfe]     = ffe_sat_i[p];
-      pair_event[PairClipCnt]    = cond_evt[p].clip;
-      pair_event[PairImpCnt]     = cond_evt[p].impulse;
-      pair_event[PairAdcMissCnt] = cond_evt[p].adc_missing;
-      pair_event[PairAdcOffCnt]  = cond_evt[p].adc_offstrobe;
-      pair_event[PairTlossCnt]   = tloss_evt[p];
-      pair_event[PairSatDfe]     = dfe_sat_i[p];
-    end
-
-    logic unused_status_slots;
-    assign unused_status_slots = ^{pair_event[PairPhase:PairMse], pair_event[PairMseRef]};
-
-    for (genvar c = 0; c < PairRegs; c++) begin : g_count
-      if (pair_counter(4'(c))) begin : g_counter
-        dk_counter #(
-          .Width (CountWidth)
-        ) u_count (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .clear_i (clear && in_pair && (pair_index == 2'(p)) && (addr[5:2] == 4'(c))),
-          .event_i (pair_event[c]),
-          .count_o (pair_count[p][c])
-        );
-      end else begin : g_status
-        assign pair_count[p][c] = '0;
-      end
-    end : g_count
-  end : g_pair
 
   // ==========================================================================
   // Read data
@@ -743,6 +457,16 @@ module dk_regs
   logic [31:0] super_status;
   logic [31:0] ckpt_status;
   logic [31:0] rec_status;
+  logic signed [NumPairs-1:0][MseWidth:0]   margin_diff;
+  logic        [NumPairs-1:0][MseWidth-1:0] margin;
+
+  // SNR margin of every pair, from the live MSE and target
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      margin_diff[p] = $signed({1'b0, mse_target_q[MseWidth-1:0]}) - $signed({1'b0, mse_i[p]});
+      margin[p]      = MseWidth'(sat_s(wide_t'($signed(margin_diff[p])), MseWidth));
+    end
+  end
 
   assign status       = {23'd0, full_retrain_i, thp_ready_i, ctrl_i.mode, ctrl_i.rate};
   assign super_status = {12'd0, super_status_i.limited, super_status_i.aborted,
@@ -758,14 +482,10 @@ module dk_regs
     if (in_pair) begin
       case (pair_reg)
         PairMse:       read_value = 32'(mse_i[pair_index]);
-        PairSnrMargin: read_value = 32'(margin_i[pair_index]);
+        PairSnrMargin: read_value = 32'(margin[pair_index]);
         PairPhase:     read_value = 32'(phase_i[pair_index]);
         PairMseRef:    read_value = 32'(rec_status_i.mse_ref[pair_index]);
-        default: begin
-          if (addr[5:2] < 4'(PairRegs)) begin
-            read_value = 32'(pair_count[pair_index][addr[5:2]]);
-          end
-        end
+        default:       read_value = stats_rdata;
       endcase
     end else begin
       case (addr)
@@ -792,15 +512,9 @@ module dk_regs
         AddrExportMse:    read_value = export_mse_q;
         AddrExportDwell:  read_value = export_dwell_q;
         AddrSuperStatus:  read_value = super_status;
-        AddrExpLimitCnt:  read_value = 32'(limit_count);
         AddrCoefAddr:     read_value = coef_addr;
         AddrCoefWdata:    read_value = coef_wdata;
         AddrCoefRdata:    read_value = coef_rdata;
-        AddrIrqStatus:    read_value = 32'(irq_status_q);
-        AddrIrqEnable:    read_value = irq_enable_q;
-        AddrUnderrunCnt:  read_value = 32'(underrun_count);
-        AddrLoadErrCnt:   read_value = 32'(load_error_count);
-        AddrTimSatCnt:    read_value = 32'(tim_sat_count);
         AddrCkptStatus:   read_value = ckpt_status;
         AddrCkptInject:   read_value = ckpt_inject_q;
         AddrRecStatus:    read_value = rec_status;
@@ -811,11 +525,7 @@ module dk_regs
         AddrRecVerify:    read_value = rec_verify_q;
         AddrRecRetrain:   read_value = rec_retrain_q;
         AddrRecLimit:     read_value = rec_limit_q;
-        default: begin
-          if (rec_in_range) begin
-            read_value = 32'(rec_count[rec_index]);
-          end
-        end
+        default:          read_value = stats_rdata;
       endcase
     end
   end
@@ -847,7 +557,6 @@ module dk_regs
   `DK_ASSERT(a_access_answered, (psel_i && penable_i && !pready_o) |-> (busy_q || orphan),
              clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -70,7 +70,7 @@ module dk_ffe
   localparam int unsigned HalfStage  = InStage + 3;
   localparam int unsigned ResStage   = InStage + 4;
   localparam int unsigned OutStage   = FfeLatency;
-  localparam int unsigned EvtStage   = RxLatency;
+  localparam int unsigned EvtStage = RxLatency - 1;  // the event register follows
 
   localparam logic signed [HalfWidth-1:0] RoundBias = HalfWidth'(1) <<< (RoundShift - 1);
 
@@ -217,18 +217,11 @@ module dk_ffe
     end
   end
 
-  // A saturated update counts even when a bus write or the init replaces it.
-  // The flags of the taps are combined after the register to keep them off
-  // the shifter path.
-  logic [FfeTaps-1:0] upd_sat_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coef_q    <= '0;
-      upd_sat_q <= '0;
+      coef_q <= '0;
     end else begin
-      coef_q    <= coef_d;
-      upd_sat_q <= upd_write ? upd_sat : '0;
+      coef_q <= coef_d;
     end
   end
 
@@ -428,8 +421,23 @@ module dk_ffe
   assign ffe_soft_o   = res_q[OutStage].folded;
   assign ffe_unfold_o = res_q[OutStage].unfold;
 
-  // receive clamp (c+20), update saturation and adjoint clamp share the event
-  assign sat_evt_o = (tag_q[EvtStage].sat || (upd_sat_q != '0) || adj_clamp) && !ctrl_i.flush;
+  // The receive clamp (c+20), the update saturation and the adjoint clamp
+  // share the event register. A saturated update counts even when a bus
+  // write or the init replaces it. The bit leaving in a flush cycle is masked
+  // by the statistics and the supervisor, because the flush is not known a
+  // cycle ahead.
+  logic sat_evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_evt_q <= 1'b0;
+    end else begin
+      sat_evt_q <= ((tag_q[EvtStage].sat || adj_clamp) && !ctrl_i.flush)
+                || (upd_write && (upd_sat != '0));
+    end
+  end
+
+  assign sat_evt_o = sat_evt_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, req_word[9:TapIdxWidth],

@@ -177,7 +177,7 @@ module dk_ffe_adjoint
   end
 
   // ==========================================================================
-  // Rounding and clamp (c+23), output (c+24), clamp event (c+25)
+  // Rounding and clamp (c+23), output and clamp (c+24)
   // ==========================================================================
 
   logic signed [ScaledWidth-1:0]      scaled;
@@ -185,7 +185,6 @@ module dk_ffe_adjoint
   logic                               clamp_d;
   adj_err_t                           adj_q;
   logic                               clamp_q;
-  logic                               clamp_evt_q;
 
   always_comb begin
     adj_err_d = '0;
@@ -201,11 +200,9 @@ module dk_ffe_adjoint
     if (!rst_ni) begin
       adj_q       <= '0;
       clamp_q     <= 1'b0;
-      clamp_evt_q <= 1'b0;
     end else if (flush_i) begin
       adj_q       <= '0;
       clamp_q     <= 1'b0;
-      clamp_evt_q <= 1'b0;
     end else begin
       adj_q.valid <= tree_valid[0];
       if (tree_valid[0]) begin
@@ -213,12 +210,12 @@ module dk_ffe_adjoint
         adj_q.err  <= adj_err_d;
       end
       clamp_q     <= tree_valid[0] && clamp_d;
-      clamp_evt_q <= clamp_q;
     end
   end
 
   assign adj_o   = adj_q;
-  assign clamp_o = clamp_evt_q;
+  // the event register of dk_ffe reports the clamp one cycle later
+  assign clamp_o = clamp_q;
 
   // ==========================================================================
   // Assertions
@@ -228,6 +225,6 @@ module dk_ffe_adjoint
   `DK_ASSERT(a_adj_known, adj_o.valid |-> !$isunknown(adj_o), clk_i, rst_ni)
   `DK_ASSERT(a_adj_after_error, adj_o.valid |-> $past(err_valid_i, 4), clk_i, rst_ni)
   `DK_ASSERT(a_lanes_together, tree_valid == {Lanes{tree_valid[0]}}, clk_i, rst_ni)
-  `DK_ASSERT(a_clamp_after_adj, clamp_o |-> $past(adj_o.valid), clk_i, rst_ni)
+  `DK_ASSERT(a_clamp_with_adj, clamp_o |-> adj_o.valid, clk_i, rst_ni)
 
 endmodule

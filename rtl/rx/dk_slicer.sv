@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_slicer.sv : modulo and training slicer, MSE and margin
+// dk_slicer.sv : modulo and training slicer and MSE
 // ============================================================================
 
 `include "dk_assert.svh"
@@ -32,7 +32,6 @@ module dk_slicer
   output logic [Lanes-1:0][UnfoldWidth-1:0]    tim_y_o,
   output logic [Lanes-1:0][UnfoldDecWidth-1:0] tim_d_o,
   output logic [MseWidth-1:0]                  mse_o,
-  output logic [MseWidth-1:0]                  margin_o,
 
   // the same vector one cycle before the port (c+19), for the BLW loop
   output logic                                 blw_valid_o,
@@ -196,11 +195,10 @@ module dk_slicer
   assign blw_err_o   = square_q.err;
 
   // ==========================================================================
-  // MSE and margin (c+20)
+  // MSE (c+20)
   // ==========================================================================
 
   logic                         mse_update;
-  logic signed [MseWidth:0]     margin_diff;
 
   assign mse_update = slc_valid_o && (slc_flags_o == '0)
                       && ((slc_mode_o == ModeTrain) || (slc_mode_o == ModeData))
@@ -217,11 +215,8 @@ module dk_slicer
     .mse_o    (mse_o)
   );
 
-  assign margin_diff = $signed({1'b0, cfg_i.mse_target}) - $signed({1'b0, mse_o});
-  assign margin_o    = MseWidth'(sat_s(wide_t'(margin_diff), MseWidth));
-
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.echo_en, cfg_i.next_en, cfg_i.ffe_en, cfg_i.dfe_en, cfg_i.sched_en, cfg_i.canc_q_shift, cfg_i.canc_t_shift, cfg_i.canc_d_shift, cfg_i.ffe_start, cfg_i.ffe_floor, cfg_i.dfe_shift, cfg_i.holdoff, cfg_i.anneal, cfg_i.q_settle, cfg_i.t_settle, cfg_i.ffe_init, cfg_i.export_mse, cfg_i.export_dwell,
+  assign unused_inputs = ^{cfg_i.mse_target, cfg_i.echo_en, cfg_i.next_en, cfg_i.ffe_en, cfg_i.dfe_en, cfg_i.sched_en, cfg_i.canc_q_shift, cfg_i.canc_t_shift, cfg_i.canc_d_shift, cfg_i.ffe_start, cfg_i.ffe_floor, cfg_i.dfe_shift, cfg_i.holdoff, cfg_i.anneal, cfg_i.q_settle, cfg_i.t_settle, cfg_i.ffe_init, cfg_i.export_mse, cfg_i.export_dwell,
                          ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i.agc_en, cfg_i.dc_en,
                            cfg_i.blw_en, cfg_i.tim_en, cfg_i.agc_shift, cfg_i.dc_shift,
                            cfg_i.blw_shift, cfg_i.agc_target, cfg_i.imp_thresh, cfg_i.imp_hold,
@@ -246,7 +241,6 @@ module dk_slicer
   `DK_ASSERT(a_data_known, slc_valid_o |-> !$isunknown({slc_mode_o, slc_flags_o, slc_soft_o,
              slc_dec_o, slc_err_o, tim_y_o, tim_d_o}), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_valid_known, slc_valid_o, clk_i, rst_ni)
-  `DK_ASSERT_KNOWN(a_margin_known, margin_o, clk_i, rst_ni)
   `DK_ASSERT(a_mse_clean, (mse_o != $past(mse_o)) |-> $past(slc_valid_o && (slc_flags_o == '0)
              && !ctrl_i.flush && ((slc_mode_o == ModeTrain) || (slc_mode_o == ModeData))),
              clk_i, rst_ni)

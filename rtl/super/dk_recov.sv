@@ -30,8 +30,8 @@ module dk_recov
   output ckpt_cmd_t                         ckpt_cmd_o,
   output logic                              fr_req_o,
   output logic                              full_retrain_set_o,
-  output logic                              freeze_o,
-  output logic                              readapt_o,
+  output logic                              freeze_next_o,
+  output logic                              readapt_next_o,
   output rec_evt_t                          evt_o,
   output rec_status_t                       status_o
 );
@@ -507,26 +507,35 @@ module dk_recov
   // ==========================================================================
 
   rec_evt_t evt_q;
+  logic     full_retrain_set;
+  logic     full_retrain_set_q;
 
   // the flush cycle of a rate change raises the request whatever REC_EN is
-  assign full_retrain_set_o = (flush && (ctrl_i.mode != ModeOff)) || enter_full;
+  assign full_retrain_set = (flush && (ctrl_i.mode != ModeOff)) || enter_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_q <= '0;
+      evt_q              <= '0;
+      full_retrain_set_q <= 1'b0;
     end else begin
       evt_q.promoted     <= promote;
       evt_q.rollback     <= enter_rollback;
       evt_q.fast_retrain <= enter_fr_req;
-      evt_q.full_retrain <= full_retrain_set_o;
+      evt_q.full_retrain <= full_retrain_set;
       evt_q.ack_ignored  <= fr_ack_i && !fr_req_q;
+      full_retrain_set_q <= full_retrain_set;
     end
   end
 
+  // The set leaves from a register, so the request rises one cycle after
+  // its cause.
+  assign full_retrain_set_o = full_retrain_set_q;
+
   assign ckpt_cmd_o = cmd_q;
   assign fr_req_o   = fr_req_q;
-  assign freeze_o   = (state_q == RecRollback);
-  assign readapt_o  = (state_q == RecReadapt);
+  // the schedule registers its controls from the state of the next cycle
+  assign freeze_next_o  = (state_d == RecRollback);
+  assign readapt_next_o = (state_d == RecReadapt);
   assign evt_o      = evt_q;
 
   assign status_o.state     = state_q;
@@ -551,7 +560,7 @@ module dk_recov
   logic [BoundWidth-1:0] bound_clocks;
   logic                  bound_met;
 
-  assign bound_met = ((state_q == RecWatch) && !x_q) || fr_req_q || full_retrain_set_o
+  assign bound_met = ((state_q == RecWatch) && !x_q) || fr_req_q || full_retrain_set
                   || (ctrl_i.mode != ModeData) || (state_q == RecIdle);
   assign bound_clocks = BoundWidth'(4) * (BoundWidth'(bound_limit_q) * BoundWidth'(256)
                                           + BoundWidth'(1)) + BoundWidth'(8);

@@ -16,8 +16,8 @@ module dk_sched
   input  cfg_t                                      cfg_i,
   input  logic   [      NumPairs-1:0][MseWidth-1:0] mse_i,
   input  logic                                      export_busy_i,
-  input  logic                                      freeze_i,
-  input  logic                                      readapt_i,
+  input  logic                                      freeze_next_i,
+  input  logic                                      readapt_next_i,
   output adapt_t                                    adapt_o,
   output phase_e                                    phase_o,
   output logic   [AdaptStepWidth-1:0]               ffe_shift_o,
@@ -144,6 +144,7 @@ module dk_sched
   timer_t dwell_q;
   logic   started_q;
   logic   freeze_q;
+  logic   freeze_d;
   logic   mse_below;
   logic   dwell_done;
   logic   trigger_armed;
@@ -188,11 +189,16 @@ module dk_sched
         started_q <= 1'b0;
       end
 
-      if (export_start) begin
-        freeze_q <= 1'b1;
-      end else if (strobe && (mode_i != ModeTrain)) begin
-        freeze_q <= 1'b0;
-      end
+      freeze_q <= freeze_d;
+    end
+  end
+
+  always_comb begin
+    freeze_d = freeze_q;
+    if (export_start) begin
+      freeze_d = 1'b1;
+    end else if (strobe && (mode_i != ModeTrain)) begin
+      freeze_d = 1'b0;
     end
   end
 
@@ -201,28 +207,18 @@ module dk_sched
   assign export_start_o = start_q;
 
   // ==========================================================================
-  // Initialization pulses
-  // ==========================================================================
-
-  logic ffe_init_q;
-  logic dfe_init_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ffe_init_q <= 1'b0;
-      dfe_init_q <= 1'b0;
-    end else begin
-      ffe_init_q <= enter_tset && cfg_i.sched_en && cfg_i.ffe_en;
-      dfe_init_q <= enter_tset && cfg_i.sched_en && cfg_i.dfe_en;
-    end
-  end
-
-  // ==========================================================================
   // Adaptation controls
   // ==========================================================================
 
-  // The controls follow the registered phase, or the current mode with the
-  // schedule disabled, and the live configuration.
+  // The controls leave from a register. They are formed from the phase, the
+  // anneal shift, the recovery state, the export freeze and the current mode
+  // of the next cycle, so that every state still acts from the cycle after
+  // the strobe that enters it, and from the configuration and rate of this
+  // cycle.
+  mode_e mode_next;
+
+  assign mode_next = strobe ? mode_i : ctrl_i.mode;
+
   logic                      agc_run;
   logic                      dc_run;
   logic                      blw_run;
@@ -245,13 +241,13 @@ module dk_sched
     ffe_step   = cfg_i.ffe_floor;
 
     if (cfg_i.sched_en) begin
-      agc_run = (phase_q == PhaseQset) || (phase_q == PhaseTset);
-      dc_run  = (phase_q != PhaseOff) && (phase_q != PhaseHold);
-      blw_run = (phase_q == PhaseTadp) || (phase_q == PhaseDtrk);
+      agc_run = (phase_d == PhaseQset) || (phase_d == PhaseTset);
+      dc_run  = (phase_d != PhaseOff) && (phase_d != PhaseHold);
+      blw_run = (phase_d == PhaseTadp) || (phase_d == PhaseDtrk);
       // The detector of an unconverged FFE and DFE locks away from the phase
       // the cancellers were trained at, so timing waits for the anneal.
-      tim_run = blw_run && !((phase_q == PhaseTadp) && (shift_q < cfg_i.ffe_floor));
-      case (phase_q)
+      tim_run = blw_run && !((phase_d == PhaseTadp) && (shift_d < cfg_i.ffe_floor));
+      case (phase_d)
         PhaseQcan: begin
           canc_run   = 1'b1;
           canc_step  = cfg_i.canc_q_shift;
@@ -260,7 +256,7 @@ module dk_sched
           canc_run = 1'b1;
           ffe_run  = 1'b1;
           dfe_run  = 1'b1;
-          ffe_step = shift_q;
+          ffe_step = shift_d;
         end
         PhaseDtrk: begin
           canc_run  = 1'b1;
@@ -270,7 +266,7 @@ module dk_sched
         default: ;
       endcase
     end else begin
-      case (ctrl_i.mode)
+      case (mode_next)
         ModeQuiet: begin
           canc_run   = 1'b1;
           canc_step  = cfg_i.canc_q_shift;
@@ -290,7 +286,7 @@ module dk_sched
     end
 
     // recovery overrides
-    if (freeze_i) begin
+    if (freeze_next_i) begin
       agc_run  = 1'b0;
       dc_run   = 1'b0;
       blw_run  = 1'b0;
@@ -299,33 +295,46 @@ module dk_sched
       ffe_run  = 1'b0;
       dfe_run  = 1'b0;
     end
-    if (readapt_i) begin
+    if (readapt_next_i) begin
       canc_step = cfg_i.canc_t_shift;
       ffe_step  = cfg_i.ffe_start;
     end
   end
 
+  adapt_t adapt_d;
+  adapt_t adapt_q;
+
   always_comb begin
-    adapt_o = '0;
-    adapt_o.agc_hold = !agc_run;
-    adapt_o.dc_hold = !dc_run;
-    adapt_o.blw_hold = !blw_run;
-    adapt_o.tim_hold = !tim_run;
-    adapt_o.echo_en = canc_run && cfg_i.echo_en;
-    adapt_o.next_en = canc_run && cfg_i.next_en;
-    adapt_o.canc_quiet = ctrl_i.mode == ModeQuiet;
-    adapt_o.canc_shift = CancShiftWidth'(canc_step) +
-        CancShiftWidth'(strobe_shift(ctrl_i.rate, ApBuild));
-    adapt_o.ffe_en = ffe_run && cfg_i.ffe_en;
-    adapt_o.ffe_shift = ffe_step;
-    adapt_o.ffe_init = ffe_init_q;
-    adapt_o.dfe_en = cfg_i.dfe_en;
+    adapt_d            = '0;
+    adapt_d.agc_hold   = !agc_run;
+    adapt_d.dc_hold    = !dc_run;
+    adapt_d.blw_hold   = !blw_run;
+    adapt_d.tim_hold   = !tim_run;
+    adapt_d.echo_en    = canc_run && cfg_i.echo_en;
+    adapt_d.next_en    = canc_run && cfg_i.next_en;
+    adapt_d.canc_quiet = mode_next == ModeQuiet;
+    adapt_d.canc_shift = CancShiftWidth'(canc_step)
+                       + CancShiftWidth'(strobe_shift(ctrl_i.rate, ApBuild));
+    adapt_d.ffe_en     = ffe_run && cfg_i.ffe_en;
+    adapt_d.ffe_shift  = ffe_step;
+    adapt_d.ffe_init   = enter_tset && cfg_i.sched_en && cfg_i.ffe_en;
+    adapt_d.dfe_en     = cfg_i.dfe_en;
     // Updates stop from the start cycle on, so every exported word sees
     // the taps of that cycle.
-    adapt_o.dfe_upd = dfe_run && cfg_i.dfe_en && !freeze_q;
-    adapt_o.dfe_shift = cfg_i.dfe_shift;
-    adapt_o.dfe_init = dfe_init_q;
+    adapt_d.dfe_upd    = dfe_run && cfg_i.dfe_en && !freeze_d;
+    adapt_d.dfe_shift  = cfg_i.dfe_shift;
+    adapt_d.dfe_init   = enter_tset && cfg_i.sched_en && cfg_i.dfe_en;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adapt_q <= '0;
+    end else begin
+      adapt_q <= adapt_d;
+    end
+  end
+
+  assign adapt_o = adapt_q;
 
   // loop and conditioning fields belong to other units
   logic unused_cfg;
@@ -350,9 +359,11 @@ module dk_sched
   `DK_ASSERT(a_init_single_cycle, adapt_o.ffe_init |=> !adapt_o.ffe_init, clk_i, rst_ni)
   `DK_ASSERT(
       a_no_holds_unscheduled,
-      !cfg_i.sched_en && !freeze_i |-> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),
+    !cfg_i.sched_en && !freeze_next_i |=> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),
       clk_i, rst_ni)
-  `DK_ASSERT(a_frozen, freeze_i |-> adapt_o.agc_hold && adapt_o.dc_hold && adapt_o.blw_hold
+  `DK_ASSERT(
+    a_frozen,
+    freeze_next_i |=> adapt_o.agc_hold && adapt_o.dc_hold && adapt_o.blw_hold
              && adapt_o.tim_hold && !(adapt_o.echo_en || adapt_o.next_en || adapt_o.ffe_en
              || adapt_o.dfe_upd), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_adapt_known, adapt_o, clk_i, rst_ni)

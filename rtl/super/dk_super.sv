@@ -61,8 +61,8 @@ module dk_super
   logic   [AdaptStepWidth-1:0] ffe_shift;
   logic                        export_start;
   logic                        export_active;
-  logic                        freeze;
-  logic                        readapt;
+  logic                        freeze_next;
+  logic                        readapt_next;
 
   // ==========================================================================
   // Training schedule
@@ -78,8 +78,8 @@ module dk_super
     .cfg_i         (cfg_i),
     .mse_i         (mse_i),
     .export_busy_i (export_active),
-    .freeze_i      (freeze),
-    .readapt_i     (readapt),
+    .freeze_next_i (freeze_next),
+    .readapt_next_i(readapt_next),
     .adapt_o       (adapt_o),
     .phase_o       (phase),
     .ffe_shift_o   (ffe_shift),
@@ -92,10 +92,12 @@ module dk_super
 
   logic [NumPairs-1:0] sat;
 
+  // The saturation bits of the adaptive units leave them from registers
+  // without the flush mask, which is applied here.
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
-      sat[p] = cond_evt_i[p].sat || echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p]
-            || dfe_sat_i[p];
+      sat[p] = cond_evt_i[p].sat || ((echo_sat_i[p] || next_sat_i[p] || ffe_sat_i[p]
+            || dfe_sat_i[p]) && !ctrl_i.flush);
     end
   end
 
@@ -120,8 +122,8 @@ module dk_super
     .ckpt_cmd_o        (ckpt_cmd_o),
     .fr_req_o          (fr_req_o),
     .full_retrain_set_o(full_retrain_set_o),
-    .freeze_o          (freeze),
-    .readapt_o         (readapt),
+    .freeze_next_o     (freeze_next),
+    .readapt_next_o    (readapt_next),
     .evt_o             (rec_evt_o),
     .status_o          (rec_status_o)
   );
@@ -171,7 +173,9 @@ module dk_super
   `DK_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_rec_evt_known, rec_evt_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_rec_status_known, rec_status_o, clk_i, rst_ni)
-  `DK_ASSERT(a_rollback_frozen, freeze |-> !(adapt_o.echo_en || adapt_o.next_en
+  `DK_ASSERT(
+    a_rollback_frozen,
+    (rec_status_o.state == RecRollback) |-> !(adapt_o.echo_en || adapt_o.next_en
              || adapt_o.ffe_en || adapt_o.dfe_upd), clk_i, rst_ni)
 
 endmodule

@@ -98,18 +98,27 @@ module dk_dsp
   ckpt_cmd_t                                                      ckpt_cmd;
   ckpt_inject_t                                                   ckpt_inject;
   ckpt_evt_t                                                      ckpt_evt;
-  ckpt_evt_t                                                      ckpt_stat;
   ckpt_status_t                                                   ckpt_status;
 
   // ==========================================================================
   // Coefficient bus
   // ==========================================================================
 
-  // APB window request and its read data, arbitrated in dk_ckpt
+  // APB window request, arbitrated in dk_ckpt, and the holders' answers
   cbus_req_t                                                      apb_req;
-  cbus_rsp_t                                                      apb_rsp;
   cbus_req_t                                                      cbus_req;
   cbus_rsp_t     [CbusHolders-1:0]                                cbus_rsp;
+  cbus_rsp_t                                                      cbus_rsp_any;
+
+  // Every answer comes from a holder's register and is zero without a hit,
+  // so the OR is the answer of the one holder that hit.
+  always_comb begin
+    cbus_rsp_any = '0;
+    for (int h = 0; h < CbusHolders; h++) begin
+      cbus_rsp_any.hit |= cbus_rsp[h].hit;
+      cbus_rsp_any.rdata |= cbus_rsp[h].rdata;
+    end
+  end
 
   // ==========================================================================
   // Transmit path
@@ -167,7 +176,6 @@ module dk_dsp
   logic      [NumPairs-1:0][   Lanes-1:0][     SoftWidth-1:0] rx_soft;
   logic      [NumPairs-1:0][   Lanes-1:0][      IdxWidth-1:0] rx_dec;
   logic      [NumPairs-1:0][MseWidth-1:0]                     mse;
-  logic      [NumPairs-1:0][MseWidth-1:0]                     margin;
 
   cond_evt_t [NumPairs-1:0]                                   cond_evt;
   logic      [NumPairs-1:0]                                   echo_sat;
@@ -355,7 +363,6 @@ module dk_dsp
       .tim_y_o     (tim_y[p]),
       .tim_d_o     (tim_d[p]),
       .mse_o       (mse[p]),
-      .margin_o    (margin[p]),
       .blw_valid_o (blw_valid[p]),
       .blw_mode_o  (blw_mode[p]),
       .blw_flags_o (blw_flags[p]),
@@ -423,7 +430,7 @@ module dk_dsp
     .rec_cfg_o     (rec_cfg),
     .ckpt_inject_o (ckpt_inject),
     .cbus_req_o    (apb_req),
-    .cbus_rsp_i    (apb_rsp),
+    .cbus_rsp_i    (cbus_rsp_any),
     .cond_evt_i    (cond_evt),
     .echo_sat_i    (echo_sat),
     .next_sat_i    (next_sat),
@@ -435,12 +442,11 @@ module dk_dsp
     .dfe_sat_i     (dfe_sat),
     .exp_evt_i     (exp_evt),
     .super_status_i(super_status),
-    .ckpt_stat_i   (ckpt_stat),
+    .ckpt_evt_i    (ckpt_evt),
     .rec_evt_i     (rec_evt),
     .thp_ready_i   (thp_set_ready),
     .full_retrain_i(full_retrain_o),
     .mse_i         (mse),
-    .margin_i      (margin),
     .phase_i       (phase_o),
     .ckpt_status_i (ckpt_status),
     .rec_status_i  (rec_status),
@@ -501,13 +507,11 @@ module dk_dsp
     .rst_ni    (rst_n),
     .ctrl_i    (ctrl),
     .apb_req_i (apb_req),
-    .apb_rsp_o (apb_rsp),
     .cbus_req_o(cbus_req),
-    .cbus_rsp_i(cbus_rsp),
+    .cbus_rsp_i(cbus_rsp_any),
     .cmd_i     (ckpt_cmd),
     .inject_i  (ckpt_inject),
     .evt_o     (ckpt_evt),
-    .stat_o    (ckpt_stat),
     .status_o  (ckpt_status)
   );
 
