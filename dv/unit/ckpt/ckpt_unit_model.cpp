@@ -121,7 +121,7 @@ void CkptUnit::reset() {
   bank_[0] = bank_[1] = kBankEmpty;
   prev_mode_ = 0;
   evt_q_ = 0;
-  apb_seen_[0] = apb_seen_[1] = false;
+  req_q_ = CbusReq();
   snap_run_ = false;
   snap_bank_ = 0;
   snap_next_ = 0;
@@ -153,7 +153,7 @@ uint64_t CkptUnit::inject(uint64_t code, const CkptInject& inject, int word) {
 
 bool CkptUnit::snap_completes_now() const {
   return snap_run_ && snap_next_ == words_ && !snap_flight_.empty()
-         && snap_flight_.back().word == words_ - 1 && snap_flight_.back().issued == now_ - 3;
+         && snap_flight_.back().word == words_ - 1 && snap_flight_.back().issued == now_ - 4;
 }
 
 int CkptUnit::find(const int bank[2], int state) {
@@ -169,9 +169,6 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   out.bank[1] = bank_[1];
   out.snap_busy = snap_run_;
   out.rb_busy = rb_run_;
-  out.stat = evt_q_;
-  out.apb_rsp_due = apb_seen_[1];
-  if (apb_seen_[1]) out.apb_rsp = combine(in);
   if (rb_empty_due_) out.evt |= kEvtRbEmpty;
 
   // bank commands in their order
@@ -263,7 +260,12 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   return s;
 }
 
-CkptOut CkptUnit::outputs(const CkptIn& in) const { return evaluate(in).out; }
+CkptOut CkptUnit::outputs(const CkptIn& in) const {
+  CkptOut out = evaluate(in).out;
+  out.req = in.rst_n ? req_q_ : CbusReq();
+  out.evt = in.rst_n ? evt_q_ : 0;
+  return out;
+}
 
 void CkptUnit::clock(const CkptIn& in) {
   if (!in.rst_n) {
@@ -279,13 +281,13 @@ void CkptUnit::clock(const CkptIn& in) {
       snap_run_ = false;
       snap_flight_.clear();
     } else {
-      while (!snap_flight_.empty() && snap_flight_.front().issued <= now_ - 3) {
+      while (!snap_flight_.empty() && snap_flight_.front().issued <= now_ - 4) {
         const Flight& f = snap_flight_.front();
         ram_[snap_bank_][f.word] = inject(f.code, in.inject, f.word);
         snap_flight_.pop_front();
       }
       for (Flight& f : snap_flight_)
-        if (f.issued == now_ - 2) f.code = secded_encode(combine(in).rdata);
+        if (f.issued == now_ - 3) f.code = secded_encode(combine(in).rdata);
       if (s.snap_read) snap_flight_.push_back({snap_next_++, now_, 0});
       if (s.snap_done) snap_run_ = false;
     }
@@ -317,9 +319,8 @@ void CkptUnit::clock(const CkptIn& in) {
   bank_[0] = s.bank[0];
   bank_[1] = s.bank[1];
   prev_mode_ = in.mode;
-  apb_seen_[1] = apb_seen_[0];
-  apb_seen_[0] = in.apb.valid;
   evt_q_ = s.out.evt;
+  req_q_ = s.out.req;
   ++now_;
 }
 

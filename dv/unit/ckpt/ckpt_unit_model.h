@@ -79,12 +79,11 @@ struct CkptIn {
   CkptInject inject;
 };
 
+// The bus request and the events leave from registers: req is the grant of
+// the cycle before and evt the events raised in the cycle before.
 struct CkptOut {
   CbusReq req;
-  CbusRsp apb_rsp;
-  bool    apb_rsp_due = false;   // an APB request was issued two cycles ago
   uint8_t evt = 0;
-  uint8_t stat = 0;
   int     bank[2] = {kBankEmpty, kBankEmpty};
   bool    snap_busy = false;
   bool    rb_busy = false;
@@ -100,6 +99,8 @@ class CkptUnit {
 
   void    reset();
   CkptOut outputs(const CkptIn& in) const;
+  CbusReq grant(const CkptIn& in) const { return evaluate(in).out.req; }
+  uint8_t raised(const CkptIn& in) const { return evaluate(in).out.evt; }
   void    clock(const CkptIn& in);
 
   int64_t now() const { return now_; }
@@ -150,7 +151,7 @@ class CkptUnit {
   int     bank_[2] = {kBankEmpty, kBankEmpty};
   int     prev_mode_ = 0;                  // ctrl_i.mode of the previous cycle
   uint8_t evt_q_ = 0;
-  bool    apb_seen_[2] = {false, false};   // [0] one cycle ago, [1] two
+  CbusReq req_q_;
 
   bool               snap_run_ = false;
   int                snap_bank_ = 0;

@@ -302,8 +302,12 @@ class DesignPort {
     top_->rst_ni = in.rst_n;
     top_->ctrl_i = uint8_t((in.strobe ? 32 : 0) | (in.flush ? 16 : 0) | ((in.rate & 3) << 2) | (in.mode & 3));
     top_->apb_req_i = pack(in.apb);
-    for (int i = 0; i < kCkptHolders; ++i)
-      wide_set(top_->cbus_rsp_i, i * 33, 33, (uint64_t(in.rsp[i].hit) << 32) | in.rsp[i].rdata);
+    CbusRsp any;
+    for (const CbusRsp& rsp : in.rsp) {
+      any.hit = any.hit || rsp.hit;
+      any.rdata |= rsp.rdata;
+    }
+    top_->cbus_rsp_i = (uint64_t(any.hit) << 32) | any.rdata;
     top_->cmd_i = in.cmd;
     const CkptInject& j = in.inject;
     top_->inject_i = (uint32_t(j.en) << 24) | (uint32_t(j.double_bit) << 23) | (uint32_t(j.bit_a & 63) << 17)
@@ -316,11 +320,7 @@ class DesignPort {
     out.req.write = (req >> 45) & 1;
     out.req.addr = uint16_t((req >> 32) & 0x1FFF);
     out.req.wdata = uint32_t(req);
-    const uint64_t rsp = top_->apb_rsp_o;
-    out.apb_rsp.hit = (rsp >> 32) & 1;
-    out.apb_rsp.rdata = uint32_t(rsp);
     out.evt = uint8_t(top_->evt_o);
-    out.stat = uint8_t(top_->stat_o);
     const int status = top_->status_o;
     out.bank[1] = (status >> 4) & 3;
     out.bank[0] = (status >> 2) & 3;
@@ -368,30 +368,25 @@ class DesignPort {
         if ((out.evt & kEvtRbCorrected) && out.req.write) out.req.wdata ^= 1;
         break;
       case 2:   // APB write does not abandon
-        if (in.apb.valid && in.apb.write && (out.evt & kEvtSnapAbandon)) out.evt &= uint8_t(~kEvtSnapAbandon);
+        if (apb_write_q_ && (out.evt & kEvtSnapAbandon)) out.evt &= uint8_t(~kEvtSnapAbandon);
         break;
-      case 3:   // statistics copy not delayed
-        out.stat = out.evt;
+      case 3:   // events not registered
+        if (in.rst_n) out.evt = model_.raised(in);
         break;
       case 4:   // snapshot read taken from the wrong word
-        if (out.req.valid && !out.req.write && !in.apb.valid && model_.snap_issued() == 7) out.req.addr ^= 1;
+        if (out.req.valid && !out.req.write && !apb_q_ && model_.snap_issued() == 8) out.req.addr ^= 1;
         break;
-      case 5:   // APB read data lost
-        if (out.apb_rsp_due) out.apb_rsp.rdata = 0;
+      case 5:   // bus request not registered
+        if (in.rst_n) out.req = model_.grant(in);
         break;
       case 6:   // rb_empty missing
         out.evt &= uint8_t(~kEvtRbEmpty);
         break;
-      case 7:   // holder answers to the snapshot reach apb_rsp_o
-        if (!out.apb_rsp_due)
-          for (const CbusRsp& rsp : in.rsp) {
-            out.apb_rsp.hit = out.apb_rsp.hit || rsp.hit;
-            out.apb_rsp.rdata |= rsp.rdata;
-          }
+      case 7:   // APB request lost on the bus
+        if (apb_q_) out.req = CbusReq();
         break;
       case 8:   // snap_start with rb_start and no VALID bank does not report snap_abandon
-        if ((in.cmd & kCmdSnapStart) && (in.cmd & kCmdRbStart) && !model_.snap_busy())
-          out.evt &= uint8_t(~kEvtSnapAbandon);
+        if (both_start_q_) out.evt &= uint8_t(~kEvtSnapAbandon);
         break;
       case 9:   // promote in the completion cycle acts on the new PENDING bank
         if (promoted_ >= 0) {
@@ -408,6 +403,9 @@ class DesignPort {
   void edge(const CkptIn& in) {
     const bool complete = model_.snap_completes_now() && in.rst_n && (in.cmd & kCmdPromote);
     promoted_ = complete ? model_.snap_bank() : -1;
+    apb_q_ = in.rst_n && in.apb.valid;
+    apb_write_q_ = apb_q_ && in.apb.write;
+    both_start_q_ = in.rst_n && (in.cmd & kCmdSnapStart) && (in.cmd & kCmdRbStart) && !model_.snap_busy();
     model_.clock(in);
     if (promoted_ >= 0 && model_.bank(promoted_) != kBankPending) promoted_ = -1;
   }
@@ -418,6 +416,9 @@ class DesignPort {
   CkptUnit model_;
   int      fault_ = 0;
   int      promoted_ = -1;
+  bool     apb_q_ = false;         // the bus of this cycle carries an APB request
+  bool     apb_write_q_ = false;
+  bool     both_start_q_ = false;
 };
 
 #endif
@@ -586,6 +587,7 @@ class Bench {
   int64_t     limit_;
   int64_t     cycles_ = 0;
   int         apb_gap_ = 0;
+  bool        apb_q_ = false;   // the bus of this cycle carries an APB request
   int         last_mode_ = kModeOff;
   int64_t     trace_from_ = std::getenv("CKPT_TRACE") ? std::atoll(std::getenv("CKPT_TRACE")) : -1;
   int64_t     trace_to_ = std::getenv("CKPT_TRACE") ? trace_from_ + 40 : -2;
@@ -639,7 +641,7 @@ void Bench::step() {
   if (rst_n) {
     for (int i = 0; i < 6; ++i)
       if (dut.evt & (1 << i)) ++evt_count[i];
-    if (dut.req.valid && dut.req.write && !in.apb.valid) {
+    if (dut.req.valid && dut.req.write && !apb_q_) {
       ++rb_writes;
       rb_log.emplace_back(dut.req.addr, dut.req.wdata);
     }
@@ -647,13 +649,15 @@ void Bench::step() {
   last_dut = dut;
 
   const bool frozen = hold_adapt || (freeze_in_rollback && (model.rb_busy() || (cmd & kCmdRbStart)));
-  holders.clock(dut.req, rst_n && dut.req.valid && !in.apb.valid, rng, frozen ? 0.0 : adapt_rate);
+  holders.clock(dut.req, rst_n && dut.req.valid && !apb_q_, rng, frozen ? 0.0 : adapt_rate);
   if (!rst_n) holders.clear_pipe();
 
   const bool snap_was = model.snap_busy();
   const bool rb_was = model.rb_busy();
+  const uint8_t raised = rst_n ? model.raised(in) : 0;
   model.clock(in);
-  if (snap_was && !model.snap_busy() && (exp.evt & kEvtSnapDone)) bank_sample[model.snap_bank()] = holders.snap_sample;
+  apb_q_ = rst_n && in.apb.valid;
+  if (snap_was && !model.snap_busy() && (raised & kEvtSnapDone)) bank_sample[model.snap_bank()] = holders.snap_sample;
   if (!snap_was && model.snap_busy()) holders.snap_sample.clear();
   if (!rb_was && model.rb_busy()) {
     rb_writes = 0;
@@ -690,10 +694,7 @@ void Bench::compare(const CkptOut& exp, const CkptOut& dut) {
     check("cbus_req_o.addr", exp.req.addr, dut.req.addr);
     if (exp.req.write) check("cbus_req_o.wdata", exp.req.wdata, dut.req.wdata);
   }
-  check("apb_rsp_o.hit", exp.apb_rsp.hit, dut.apb_rsp.hit);
-  check("apb_rsp_o.rdata", exp.apb_rsp.rdata, dut.apb_rsp.rdata);
   check("evt_o", exp.evt, dut.evt);
-  check("stat_o", exp.stat, dut.stat);
   check("status_o.bank[0]", exp.bank[0], dut.bank[0]);
   check("status_o.bank[1]", exp.bank[1], dut.bank[1]);
   check("status_o.snap_busy", exp.snap_busy, dut.snap_busy);
@@ -820,10 +821,10 @@ void case_abandon_causes(Bench& b) {
   start(b, fast);
   b.apb = Apb::kNone;
   for (int cause = 0; cause < 6; ++cause)
-    for (int when = 0; when < 6; ++when) {
+    for (int when = 0; when < 7; ++when) {
       b.until([&] { return !b.gen.flush; }, 16);
       b.issue(kCmdSnapStart);
-      // when: 0 first running cycle, 1 random, 2..5 the last read cycle L and L + 1 .. L + 3,
+      // when: 0 first running cycle, 1 random, 2..6 the last read cycle L and L + 1 .. L + 4,
       // the completion cycle; a flush or mode change takes one set-up cycle before it
       const int lead = cause >= 4 ? 1 : 0;
       if (when == 1) b.run(b.uniform(1, kWords));
@@ -836,7 +837,7 @@ void case_abandon_causes(Bench& b) {
           b.run(setup);
         }
       }
-      if (when == 5) b.expect(b.model.snap_completes_now() || lead, "completion cycle not reached");
+      if (when == 6) b.expect(b.model.snap_completes_now() || lead, "completion cycle not reached");
       const int64_t abandons = b.events(kEvtSnapAbandon);
       const int64_t dones = b.events(kEvtSnapDone);
       switch (cause) {
@@ -866,10 +867,10 @@ void case_abandon_causes(Bench& b) {
           break;
       }
       b.until([&] { return !b.model.snap_busy() && !b.model.rb_busy() && !b.gen.flush; }, 20000);
+      b.run(b.uniform(2, 6));
       b.expect(b.events(kEvtSnapAbandon) == abandons + 1, "cause " + std::to_string(cause) + " when " + std::to_string(when)
                                                    + ": no snap_abandon");
       b.expect(b.events(kEvtSnapDone) == dones, "cause " + std::to_string(cause) + ": snap_done after the abandon");
-      b.run(b.uniform(2, 6));
       if (cause == 4) b.set_rate(fast);
     }
   b.run(8);
@@ -1203,6 +1204,7 @@ void case_start_coincident(Bench& b) {
     }
     const int64_t abandons = b.events(kEvtSnapAbandon);
     b.issue(kCmdSnapStart);
+    b.step();
     b.expect(b.events(kEvtSnapAbandon) == abandons + (round < 3 ? 1 : 0), "coinciding start");
     b.until([&] { return !b.model.snap_busy(); });
     b.set_rate(fast);
@@ -1483,20 +1485,22 @@ class Coincide {
     const std::string what = where + " " + state_name(s.bank) + ": " + cmd_name(cmd) + kCause[cause];
     if ((cause == 1) != c.flush || (cause == 3) != c.mode_change) b.fail(what + ": cause not set up");
     const RuleResult r = apply_rules(s, c);
-    const size_t writes = b.rb_log.size();
 
     if (cause == 2) {
       b.force_apb = true;
       b.forced = {true, true, holders_addr_of(b), uint32_t(b.rng())};
     }
+    // A write granted in the cycle before still shows on the bus in this one.
     b.issue(cmd);
-    const CkptOut at = b.last_dut;
+    const size_t writes = b.rb_log.size();
     b.step();
     const CkptOut after = b.last_dut;
+    b.step();
+    const CkptOut later = b.last_dut;
     char line[240];
-    if (at.evt != r.evt || bool(after.evt & kEvtRbEmpty) != r.rb_empty) {
+    if (after.evt != r.evt || bool(later.evt & kEvtRbEmpty) != r.rb_empty) {
       std::snprintf(line, sizeof(line), "%s: events expected %02x then rb_empty %d, seen %02x then %02x", what.c_str(),
-                    r.evt, r.rb_empty, at.evt, after.evt);
+                    r.evt, r.rb_empty, after.evt, later.evt);
       b.fail(line);
     }
     if (after.bank[0] != r.next.bank[0] || after.bank[1] != r.next.bank[1] || after.snap_busy != r.next.snap_run

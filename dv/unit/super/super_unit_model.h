@@ -130,14 +130,14 @@ class SuperModelT {
     fault_ = fault;
   }
 
-  // outputs of the cycle, full_retrain_set_o from the decision the inputs lead to
+  // outputs of the cycle: full_retrain_set_o from the decision of the cycle
+  // before, freeze and readapt from the state the inputs lead to
   SuperOut outputs(const SuperIn& in) const {
     SuperOut out;
     if (!in.rst_n) return out;
     out.cmd = cmd_;
     out.fr_req = fr_req_;
-    out.freeze = state_ == kRecRollback;
-    out.readapt = state_ == kRecReadapt;
+    out.full_set = full_set_;
     out.evt = evt_;
     out.state = state_;
     out.episode = x_;
@@ -145,7 +145,8 @@ class SuperModelT {
     for (int p = 0; p < kPairs; ++p) out.mse_ref[p] = ref_valid_ ? ref_[p] : 0;
     SuperModelT next = *this;
     next.clock(in);
-    out.full_set = next.full_set_;
+    out.freeze = next.state_ == kRecRollback;
+    out.readapt = next.state_ == kRecReadapt;
     return out;
   }
 
