@@ -204,7 +204,8 @@ before their RTL. The table below lists the faults found and their fixes.
 ===========================
 
 A code review of the receive path, ``dk_thp``, ``dk_regs`` and the testbench
-as first landed found the cases below.
+as first landed found the cases C1 to C6 below. A later review of the landed
+design found C7 and C8.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -245,6 +246,16 @@ as first landed found the cases below.
      - A self-test script planted faults in a model copy outside CI.
      - Removed. The mutant table does that job for the design. The ``dk_ckpt`` testbench's own self-test, which plants nine faults in its model standing in for the design, runs in ``make test`` (``test-ckpt-bench``).
      - ``make test``
+   * - C7
+     - moderate
+     - Signals crossed from one unit to another without a register and were timed only against assumed port budgets: the committed coefficient write left ``dk_regs`` in the commit strobe, the arbitrated bus request of ``dk_ckpt`` reached every holder's decode and the holders' answers returned into ``dk_regs`` through logic, the adaptation controls of ``dk_super`` were formed from the live registers and the mode in the cycle of use, the full-retrain set reached ``dk_thp`` through about 1,040 ps of logic, and the checkpoint events, the canceller and FFE saturation bits, the NEXT replica valid and the SNR margin left their units through gates.
+     - Every output of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_rxcond``, ``dk_echo``, ``dk_next``, ``dk_ffe`` and ``dk_slicer`` leaves from a register, and the top level adds only the OR of the holders' registered answers. The APB window request and the bus grant each take a register, so a committed write lands at the end of the third cycle after the commit strobe and a read command takes one more cycle. The controls are registered from the next phase and recovery state and lag the register fields by one cycle. The checkpoint events and the full-retrain set move one cycle later. The saturation bits leave from registers, and ``dk_regs`` and ``dk_super`` apply the flush mask. The cycles are in the Interface Specification, sections 9.3, 13.2, 14 and 15.4.
+     - ``commit_rates``, ``commit_b2b``, ``coef_rw``, ``coef_update_collision``, ``sat_update_counts``, ``recov_paths_10g``, ``latency_10g``, ``test-ckpt``, ``test-super``, ``make syn-regs``, ``make syn-super``, ``make syn-ckpt``
+   * - C8
+     - minor
+     - ``dk_regs`` held about 730 lines of logic against the limit of about 600.
+     - The statistics counters and interrupts moved to ``dk_stats`` and the register map to the package ``dk_regs_pkg``.
+     - ``make lint``, ``flags_counts``, ``counter_saturation``, ``regs_new``, ``header_check``
 
 6 Budgets
 =========

@@ -110,17 +110,15 @@ weaknesses found by probes and by reasoning.
        the test settings). In slave mode a frequency offset is not tracked in
        that time, and the loop starts with the phase error it built up.
    * - Combinational paths between units
-     - The committed coefficient write leaves ``dk_regs`` in the commit
-       strobe cycle, so the strobe register of ``dk_timing`` reaches the
-       holders' address decode through ``dk_regs`` without a register. The
-       adaptation controls of ``dk_super`` combine the live registers of
-       ``dk_regs`` and the mode of ``dk_timing`` without a register, as the
-       live-register timing of the Interface Specification requires. The
-       full-retrain set of the recovery supervisor reaches the
-       ``full_retrain_o`` register of ``dk_thp`` in the same cycle, from the
-       MSE registers and the live recovery registers (about 1,040 ps of logic
-       inside ``dk_super`` in ``make syn-super``), because the request rises
-       at the end of the strobe that enters FULL.
+     - The outputs of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_rxcond``,
+       ``dk_echo``, ``dk_next``, ``dk_ffe`` and ``dk_slicer`` leave from
+       registers. In ``dk_thp``, ``dk_dfe`` and ``dk_timing`` some outputs
+       are still formed by gates from registers: ``tx_ready_o``,
+       ``ld_ready_o``, ``dac_valid_o``, ``hist_valid_o``, ``set_ready_o``
+       and ``evt_o`` of ``dk_thp``, ``sat_evt_o`` of ``dk_dfe`` and
+       ``ctrl_o`` of ``dk_timing``. The update saturation of the echo and
+       NEXT cancellers now passes one more OR gate before its register, and
+       no ``make synth`` run of ``dk_echo`` or ``dk_next`` has timed it.
    * - Precoder tap 1 over the bus
      - A coefficient-bus write to precoder tap 1 is not range-checked, as the
        Interface Specification states. A value with ``|b1| >= 2`` makes N(z)

@@ -174,10 +174,10 @@ measured each figure is given.
 | `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
-| `dk_super` (with the recovery part) | 13,842 | +464 ps | recovery configuration to the full-retrain set output | `make syn-super` |
-| `dk_regs` | 10,145 | +1,239 ps | `ctrl_i` to the coefficient bus request | `make syn-regs` |
+| `dk_super` (with the recovery part) | 14,400 | +814 ps | recovery configuration to the probation timer | `make syn-super` |
+| `dk_regs` | 10,647 | +1,377 ps | `mse_i` through the SNR margin to the read data register | `make syn-regs` |
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
-| `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,589 | +1,088 ps | `ctrl_i` (mode change) to the bus request output | `make syn-ckpt` |
+| `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,161 | +1,484 ps | `cmd_i` to the snapshot RAM address | `make syn-ckpt` |
 
 Counting the per-pair units four times and `dk_thp` whole, the units above
 add up to about 8.0 million cells (the full build without `dk_slicer`), with `dk_echo` and
@@ -193,6 +193,6 @@ made before their carry-save reducer and round-robin checker became shared
 modules. The reducer was proven equal to the old trees by induction, and the
 checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
-and 176,470 cells at +407 ps, `dk_ckpt` in the ap build +1,125 ps, `dk_super`
-in the ap build 13,872 cells at +451 ps and `dk_regs` in the ap build 10,100
-cells at +1,244 ps.
+and 176,470 cells at +407 ps. Before their outputs were registered,
+`dk_ckpt` gave +1,125 ps in the ap build, `dk_super` 13,872 cells at +451 ps
+and `dk_regs` 10,100 cells at +1,244 ps.
