@@ -345,19 +345,25 @@ one run of ``make formal`` with three jobs side by side.
        covers every data word and every error pair.
      - 16 s
    * - ``ckpt_arb``
-     - ``dk_ckpt_arb`` with 22 modeled holders, full widths
-     - The bus carries exactly the first valid request in the order APB
-       window, rollback, snapshot, or nothing, and the grants match. Every
-       APB window request is answered once, two cycles later, with the answer
-       of the holder of its own address, and the window sees 0 in every other
-       cycle. The combined read data two cycles after any bus request is the
-       answer to that request. The requests of all three requesters are free
-       in every cycle, which includes every pattern ``dk_regs`` can raise, and
-       so is the read data of holders that do not hit. The holder contents
-       are fixed, and no request is raised in reset.
+     - ``dk_ckpt_arb`` and ``dk_coef_window`` of the full build, 22 modeled
+       holders and the OR of their answers, full widths
+     - The bus carries, one cycle after the grant, exactly the first valid
+       request in the order APB window, rollback, snapshot, or nothing, and
+       the grants match, so at most one requester owns a cycle and no window
+       request is lost. A read that the window raises in cycle ``g`` finds
+       the word of its own address, as it stands in ``g + 2``, on the ORed
+       answer in ``g + 3``. ``COEF_RDATA`` takes that word at the end of
+       ``g + 3`` and holds its value in every other cycle, so the window takes
+       each answer once and never the answer to a rollback or snapshot
+       request. Each holder answers two cycles after the bus request and
+       drives 0 without a hit. The word read is its address XOR a key that is
+       free in every cycle, so a word taken from another request or cycle
+       differs. The APB side of the window and the rollback and snapshot
+       requests are free in every cycle, which includes every pattern that
+       ``dk_regs``, the rollback and the snapshot can raise.
      - ABC PDR
      - Unbounded
-     - 7 s
+     - 20 s
    * - ``export``
      - ``dk_export``, 4 pairs of 48 taps (192 words)
      - Under any ``ex_ready``, strobe, mode and reset pattern: ``ex_valid_o``
@@ -373,7 +379,7 @@ one run of ``make formal`` with three jobs side by side.
        cycle, so a tap taken from a wrong place or cycle differs.
      - ABC PDR
      - Unbounded
-     - 24 s
+     - 27 s
 
 The table below lists the testbenches of the proofs. Each runs with seed 1
 (``FORMAL_SEED``).
@@ -391,9 +397,12 @@ The table below lists the testbenches of the proofs. Each runs with seed 1
        of the 39 positions.
    * - ``ckpt_arb``
      - 20,000
-     - APB answers with and without a holder hit, rollback and snapshot
-       grants, rollback and snapshot requests held behind a higher one, and
-       resets every 4,000 cycles.
+     - Window reads answered and window writes, window answers in the cycle
+       before or after the answer to a rollback or snapshot read, bus
+       requests without a hit, rollback and snapshot grants, and rollback and
+       snapshot requests held behind a higher one. The window sees random
+       accesses to its registers with the handshake of ``dk_regs``, and the
+       block is reset every 4,000 cycles.
    * - ``export``
      - 40,000
      - Completed exports, aborted exports, starts dropped at ``t0``, held
@@ -402,4 +411,7 @@ The table below lists the testbenches of the proofs. Each runs with seed 1
 
 The proofs do not cover the snapshot and rollback requesters of ``dk_ckpt``,
 whose bus timing is checked by the ``dk_ckpt`` unit testbench, nor the
-``SUPER_STATUS`` bits and ``EXPORT_LIMIT_CNT`` of the export.
+snapshot's choice of its own answers, nor the ``SUPER_STATUS`` bits and
+``EXPORT_LIMIT_CNT`` of the export. The ``ckpt_arb`` harness writes the OR of
+the holders' answers itself, so the OR in ``dk_dsp`` and the APB handshake of
+``dk_regs`` around the window are not part of the proof.

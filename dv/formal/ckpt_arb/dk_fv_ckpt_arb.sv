@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_fv_ckpt_arb.sv : coefficient bus arbiter with modeled holders
+// dk_fv_ckpt_arb.sv : bus arbiter and window answer with modeled holders
 // ============================================================================
 
 `include "dk_fv.svh"
@@ -10,132 +10,230 @@ module dk_fv_ckpt_arb
   input logic clk_i,
   input logic rst_ni,
 
-  // requesters
-  input  cbus_req_t                     apb_req_i,
-  input  cbus_req_t                     rb_req_i,
-  input  cbus_req_t                     snap_req_i,
-  output logic                          rb_grant_o,
-  output logic                          snap_grant_o,
-  output cbus_req_t                     cbus_req_o,
-  output cbus_rsp_t                     apb_rsp_o,
-  output logic      [CbusDataWidth-1:0] rdata_o,
+  // APB side of the coefficient window
+  input  logic        strobe_i,
+  input  logic        xfer_i,
+  input  logic        done_i,
+  input  logic        error_i,
+  input  logic        write_i,
+  input  logic        sel_addr_i,
+  input  logic        sel_wdata_i,
+  input  logic        sel_cmd_i,
+  input  logic        sel_commit_i,
+  input  logic [31:0] wdata_i,
+  input  logic [ 3:0] strb_i,
+  output logic        wait_o,
+  output logic        error_o,
+  output logic [31:0] coef_rdata_o,
 
-  // holder contents and the read data of holders that do not hit
-  input  logic      [CbusDataWidth-1:0]                    key_i,
-  input  logic      [  CbusHolders-1:0][CbusDataWidth-1:0] idle_rdata_i,
-  output cbus_rsp_t                                        expect_o
+  // rollback and snapshot requesters
+  input  cbus_req_t rb_req_i,
+  input  cbus_req_t snap_req_i,
+  output logic      rb_grant_o,
+  output logic      snap_grant_o,
+
+  // bus, the word the holders sample and their ORed answer
+  input  logic      [CbusDataWidth-1:0] key_i,
+  output cbus_req_t                     apb_req_o,
+  output cbus_req_t                     cbus_req_o,
+  output cbus_rsp_t                     cbus_rsp_o,
+  output logic                          take_o,
+  output logic      [CbusDataWidth-1:0] expect_o
 );
 
   localparam int unsigned HolderWidth = $clog2(CbusHolders);
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     write;
+    logic [HolderWidth-1:0]   holder;
+    logic [CbusAddrWidth-1:0] addr;
+  } sample_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [HolderWidth-1:0]   holder;
+    logic [CbusDataWidth-1:0] rdata;
+  } answer_t;
 
   // ==========================================================================
   // Holders
   // ==========================================================================
 
-  // The low address bits pick the holder, and the word is a function of the
-  // address and a free key, so the answer to one request differs from the
-  // answer to another.
-  function automatic cbus_rsp_t answer(input logic [CbusAddrWidth-1:0] addr,
-                                       input logic [CbusDataWidth-1:0] key);
-    answer.hit   = addr[HolderWidth-1:0] < HolderWidth'(CbusHolders);
-    answer.rdata = answer.hit ? (key ^ {addr[CbusAddrWidth-1:4], 10'd0, addr}) : '0;
+  // Every address below 0x1000 and the two timing words hit, the rest of the
+  // timing range misses. The word read is the address XOR a key that is free
+  // in every cycle, so an answer taken from another request or another cycle
+  // differs.
+  function automatic logic holder_hit(input logic [CbusAddrWidth-1:0] addr);
+    return !addr[CbusAddrWidth-1] || (addr[CbusAddrWidth-2:1] == '0);
   endfunction
 
-  cbus_req_t [CbusLatency-1:0] bus_q;
-  cbus_req_t [CbusLatency-1:0] apb_q;
-  cbus_rsp_t [CbusHolders-1:0] cbus_rsp;
-  cbus_rsp_t                   bus_answer;
+  function automatic logic [HolderWidth-1:0] holder_of(input logic [CbusAddrWidth-1:0] addr);
+    if (addr[CbusAddrWidth-1]) begin
+      return HolderWidth'(CbusIdxTim);
+    end
+    return HolderWidth'(addr[CbusAddrWidth-2:0] % (CbusHolders - 1));
+  endfunction
 
+  function automatic logic [CbusDataWidth-1:0] word_of(input logic [CbusAddrWidth-1:0] addr,
+                                                       input logic [CbusDataWidth-1:0] key);
+    return key ^ {addr[CbusAddrWidth-1:4], 10'd0, addr};
+  endfunction
+
+  sample_t                     sample_q;
+  answer_t                     answer_q;
+  cbus_rsp_t [CbusHolders-1:0] holder_rsp;
+
+  // request cycle decoded, word sampled in the cycle after, answer registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bus_q <= '0;
-      apb_q <= '0;
+      sample_q <= '0;
+      answer_q <= '0;
     end else begin
-      bus_q <= {bus_q[CbusLatency-2:0], cbus_req_o};
-      apb_q <= {apb_q[CbusLatency-2:0], apb_req_i};
+      sample_q.valid  <= cbus_req_o.valid && holder_hit(cbus_req_o.addr);
+      sample_q.write  <= cbus_req_o.write;
+      sample_q.holder <= holder_of(cbus_req_o.addr);
+      sample_q.addr   <= cbus_req_o.addr;
+      answer_q.valid  <= sample_q.valid;
+      answer_q.holder <= sample_q.holder;
+      answer_q.rdata  <= (sample_q.valid && !sample_q.write) ? word_of(sample_q.addr, key_i) : '0;
     end
   end
 
-  assign bus_answer = bus_q[CbusLatency-1].valid ? answer(bus_q[CbusLatency-1].addr, key_i) : '0;
-
   for (genvar h = 0; h < CbusHolders; h++) begin : g_holder
     logic hit;
-    assign hit = bus_answer.hit && (bus_q[CbusLatency-1].addr[HolderWidth-1:0] == HolderWidth'(h));
-    assign cbus_rsp[h].hit = hit;
-    assign cbus_rsp[h].rdata = hit ? bus_answer.rdata : idle_rdata_i[h];
+    assign hit                 = answer_q.valid && (answer_q.holder == HolderWidth'(h));
+    assign holder_rsp[h].hit   = hit;
+    assign holder_rsp[h].rdata = hit ? answer_q.rdata : '0;
+  end
+
+  // top level OR of the answers
+  always_comb begin
+    cbus_rsp_o = '0;
+    for (int h = 0; h < CbusHolders; h++) begin
+      cbus_rsp_o.hit |= holder_rsp[h].hit;
+      cbus_rsp_o.rdata |= holder_rsp[h].rdata;
+    end
   end
 
   // ==========================================================================
-  // Arbiter
+  // Window and arbiter
   // ==========================================================================
+
+  dk_coef_window u_window (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .strobe_i    (strobe_i),
+    .xfer_i      (xfer_i),
+    .done_i      (done_i),
+    .error_i     (error_i),
+    .write_i     (write_i),
+    .sel_addr_i  (sel_addr_i),
+    .sel_wdata_i (sel_wdata_i),
+    .sel_cmd_i   (sel_cmd_i),
+    .sel_commit_i(sel_commit_i),
+    .wdata_i     (wdata_i),
+    .strb_i      (strb_i),
+    .wait_o      (wait_o),
+    .error_o     (error_o),
+    .coef_addr_o (),
+    .coef_wdata_o(),
+    .coef_rdata_o(coef_rdata_o),
+    .commit_o    (),
+    .cbus_req_o  (apb_req_o),
+    .cbus_rsp_i  (cbus_rsp_o)
+  );
 
   dk_ckpt_arb u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .apb_req_i   (apb_req_i),
+    .apb_req_i   (apb_req_o),
     .rb_req_i    (rb_req_i),
     .snap_req_i  (snap_req_i),
     .rb_grant_o  (rb_grant_o),
     .snap_grant_o(snap_grant_o),
-    .cbus_req_o  (cbus_req_o),
-    .cbus_rsp_i  (cbus_rsp),
-    .apb_rsp_o   (apb_rsp_o),
-    .rdata_o     (rdata_o)
+    .cbus_req_o  (cbus_req_o)
   );
 
   // ==========================================================================
-  // Expected answer to the APB window
+  // Expected bus and window answer
   // ==========================================================================
 
-  // taken from the window's own request two cycles back, not from the bus
-  assign expect_o = apb_q[CbusLatency-1].valid ? answer(apb_q[CbusLatency-1].addr, key_i) : '0;
-
-  // ==========================================================================
-  // Environment
-  // ==========================================================================
-
-  // The run begins in reset. dk_ckpt passes no request in reset, and the
-  // holder contents are fixed.
-  logic                     first_q = 1'b1;
-  logic [CbusDataWidth-1:0] key_q;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-    key_q   <= key_i;
-  end
-
-  `DK_FV_ASSUME(m_first_reset, !first_q || !rst_ni, clk_i)
-  `DK_FV_ASSUME(m_quiet_reset, rst_ni || !(apb_req_i.valid || rb_req_i.valid || snap_req_i.valid),
-                clk_i)
-  `DK_FV_ASSUME(m_key_fixed, !rst_ni || (key_i == key_q), clk_i)
-
-  // ==========================================================================
-  // Properties
-  // ==========================================================================
-
-  // one owner per cycle, the first requester in priority order
-  cbus_req_t owner;
-  logic      rb_first;
-  logic      snap_first;
+  // The owner is the first valid request in priority order. The answer of a
+  // window read raised in cycle g is the word of its address as it stands in
+  // g + 2, on the ORed answer in g + 3 and in COEF_RDATA from g + 4. Both
+  // are taken from the window's own requests, not from the bus.
+  cbus_req_t                                        owner;
+  cbus_req_t                                        owner_q;
+  logic                                             rb_first;
+  logic                                             snap_first;
+  logic      [              1:0]                    read_q;
+  logic      [              1:0][CbusAddrWidth-1:0] read_addr_q;
+  logic                                             take_q;
+  logic      [CbusDataWidth-1:0]                    want_q;
+  logic      [CbusDataWidth-1:0]                    kept_q;
 
   always_comb begin
-    if (apb_req_i.valid) owner = apb_req_i;
+    if (apb_req_o.valid) owner = apb_req_o;
     else if (rb_req_i.valid) owner = rb_req_i;
     else if (snap_req_i.valid) owner = snap_req_i;
     else owner = '0;
   end
 
-  assign rb_first   = rb_req_i.valid && !apb_req_i.valid;
-  assign snap_first = snap_req_i.valid && !apb_req_i.valid && !rb_req_i.valid;
+  assign rb_first   = rb_req_i.valid && !apb_req_o.valid;
+  assign snap_first = snap_req_i.valid && !apb_req_o.valid && !rb_req_i.valid;
 
-  `DK_FV_ASSERT(p_owner, !rst_ni || (cbus_req_o == owner), clk_i)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q     <= '0;
+      read_q      <= '0;
+      read_addr_q <= '0;
+      take_q      <= 1'b0;
+      want_q      <= '0;
+      kept_q      <= '0;
+    end else begin
+      owner_q     <= owner;
+      read_q      <= {read_q[0], apb_req_o.valid && !apb_req_o.write};
+      read_addr_q <= {read_addr_q[0], apb_req_o.addr};
+      take_q      <= read_q[1];
+      want_q      <= word_of(read_addr_q[1], key_i);
+      kept_q      <= take_q ? want_q : coef_rdata_o;
+    end
+  end
+
+  assign take_o   = take_q;
+  assign expect_o = want_q;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // The run begins in reset. Every other input is free in every cycle.
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  `DK_FV_ASSUME(m_first_reset, !first_q || !rst_ni, clk_i)
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // one owner per cycle, on the bus in the cycle after its grant
   `DK_FV_ASSERT(p_grants, !rst_ni || ((rb_grant_o == rb_first) && (snap_grant_o == snap_first)),
                 clk_i)
+  `DK_FV_ASSERT(p_one_owner,
+                !rst_ni || ((32'(apb_req_o.valid) + 32'(rb_grant_o) + 32'(snap_grant_o)) <= 1),
+                clk_i)
+  `DK_FV_ASSERT(p_bus, !rst_ni || (cbus_req_o == owner_q), clk_i)
 
-  // every window request answered once, two cycles later, and nothing else
-  `DK_FV_ASSERT(p_apb_answer, !rst_ni || (apb_rsp_o == expect_o), clk_i)
+  // the window read reaches a holder and its answer is on the OR
+  `DK_FV_ASSERT(p_own_answer,
+                !rst_ni || !take_q || (cbus_rsp_o.hit && (cbus_rsp_o.rdata == want_q)), clk_i)
 
-  // the combined word of the request two cycles back
-  `DK_FV_ASSERT(p_rdata, !rst_ni || (rdata_o == bus_answer.rdata), clk_i)
+  // COEF_RDATA takes exactly that answer, once, and holds otherwise
+  `DK_FV_ASSERT(p_rdata, !rst_ni || (coef_rdata_o == kept_q), clk_i)
 
 endmodule

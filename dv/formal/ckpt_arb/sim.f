@@ -5,5 +5,6 @@
 -Wno-fatal
 rtl/pkg/dk_pkg.sv
 rtl/ckpt/dk_ckpt_arb.sv
+rtl/regs/dk_coef_window.sv
 dv/formal/ckpt_arb/dk_fv_ckpt_arb.sv
 dv/formal/ckpt_arb/tb_fv_ckpt_arb.sv
