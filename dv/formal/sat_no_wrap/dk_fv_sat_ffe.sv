@@ -1,0 +1,117 @@
+// ============================================================================
+// dk_fv_sat_ffe.sv : FFE tap update saturation harness
+// ============================================================================
+
+module dk_fv_sat_ffe
+  import dk_pkg::*;
+#(
+  parameter int unsigned Lanes = 2
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              flush_i,
+  input  logic                              canc_valid_i,
+  input  logic [Lanes-1:0][CancWidth-1:0]   canc_data_i,
+  input  logic                              err_valid_i,
+  input  mode_e                             err_mode_i,
+  input  logic                              err_window_flag_i,
+  input  logic [Lanes-1:0][ErrWidth-1:0]    err_i,
+  input  logic                              enable_i,
+  input  logic [AdaptStepWidth-1:0]         shift_i,
+  input  logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_i
+);
+
+  localparam int unsigned GradWidth  = ErrWidth + CancWidth + 1;
+  localparam int unsigned RefWidth   = GradWidth + FfeCoefWidth;
+  localparam int unsigned WriteStage = RxLatency + 3;
+  localparam int unsigned TapBefore  = FfeCursor - 1;
+  localparam int unsigned TapAfter   = FfeCursor + 1;
+
+  typedef logic signed [RefWidth-1:0] ref_t;
+
+  localparam ref_t CoefMax = (ref_t'(1) <<< (FfeCoefWidth - 1)) - 1;
+  localparam ref_t CoefMin = -(ref_t'(1) <<< (FfeCoefWidth - 1));
+
+  logic                                  upd;
+  logic                                  upd_flag;
+  logic [FfeTaps-1:0][FfeCoefWidth-1:0]  upd_coef;
+  logic [FfeTaps-1:0]                    upd_sat;
+
+  dk_ffe_lms #(
+    .Lanes (Lanes)
+  ) u_lms (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .flush_i           (flush_i),
+    .canc_valid_i      (canc_valid_i),
+    .canc_data_i       (canc_data_i),
+    .err_valid_i       (err_valid_i),
+    .err_mode_i        (err_mode_i),
+    .err_window_flag_i (err_window_flag_i),
+    .err_i             (err_i),
+    .enable_i          (enable_i),
+    .shift_i           (shift_i),
+    .coef_i            (coef_i),
+    .upd_o             (upd),
+    .upd_flag_o        (upd_flag),
+    .upd_coef_o        (upd_coef),
+    .upd_sat_o         (upd_sat)
+  );
+
+  // ==========================================================================
+  // Reference: W <= sat28(W - rnd(g, Sf)), the taps beside the cursor taking
+  // the mean of their steps in DATA
+  // ==========================================================================
+
+  // rnd(g, s) = (g + 2^(s-1)) >>> s, taken as ((2g >>> s) + 1) >>> 1
+  function automatic ref_t rnd(input logic signed [GradWidth-1:0] value,
+                               input logic [AdaptStepWidth-1:0]   shift);
+    logic signed [GradWidth:0] halves;
+    halves = $signed({value, 1'b0}) >>> shift;
+    return (ref_t'(halves) + ref_t'(1)) >>> 1;
+  endfunction
+
+  logic                                 data;
+  ref_t                                 step [FfeTaps];
+  logic [FfeTaps-1:0]                   clamp;
+  logic [FfeTaps-1:0][FfeCoefWidth-1:0] expected;
+
+  assign data = u_lms.tag_q[WriteStage].data;
+
+  always_comb begin
+    for (int k = 0; k < FfeTaps; k++) begin
+      step[k] = rnd(u_lms.grad_q[k], shift_i);
+    end
+    if (data) begin
+      step[TapBefore] = (step[TapBefore] + step[TapAfter]) >>> 1;
+      step[TapAfter]  = step[TapBefore];
+    end
+    for (int k = 0; k < FfeTaps; k++) begin
+      ref_t exact;
+      exact       = ref_t'($signed(coef_i[k])) - step[k];
+      clamp[k]    = (exact > CoefMax) || (exact < CoefMin);
+      expected[k] = (exact > CoefMax) ? FfeCoefWidth'(CoefMax)
+                  : (exact < CoefMin) ? FfeCoefWidth'(CoefMin)
+                  :                     FfeCoefWidth'(exact);
+    end
+  end
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+    if (rst_ni && !init_q) begin
+      for (int k = 0; k < FfeTaps; k++) begin
+        assert (upd_coef[k] == expected[k]);
+        assert (upd_sat[k] == clamp[k]);
+      end
+    end
+  end
+`endif
+
+endmodule
