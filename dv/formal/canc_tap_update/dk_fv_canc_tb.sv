@@ -47,8 +47,9 @@ module dk_fv_canc_tb;
     run   = 1'b1;
     repeat (Cycles) @(negedge clk);
 
-    $display("dk_fv_canc_tb: %0d cycles, full build %0d runs of eight fed clocks, %0d failures, ap build %0d runs, %0d failures",
-             Cycles, full_fed_runs, full_failures, ap_fed_runs, ap_failures);
+    $display("dk_fv_canc_tb: %0d cycles, runs of eight fed clocks and failures: %s",
+             Cycles, $sformatf("full %0d %0d, ap %0d %0d", full_fed_runs, full_failures,
+                               ap_fed_runs, ap_failures));
     if (full_failures != 0 || ap_failures != 0) begin
       $fatal(1, "dk_fv_canc_tb: assertion failures");
     end

@@ -233,9 +233,11 @@ module dk_fv_recov_tb;
       ckpt_status.rb_busy       = chance(100);
     end
 
-    $display("dk_fv_recov_tb: seed %0d, %0d cycles, %0d run clocks, %0d runs ended, %0d by the episode timer, longest run %0d clocks, %0d promotions, %0d assertion failures",
-             Seed, Cycles, run_clocks, runs_ended, runs_by_timer, longest_run, promotions,
-             failures);
+    $display("dk_fv_recov_tb: seed %0d, %0d cycles, %0d run clocks, %0d runs ended",
+             Seed, Cycles, run_clocks, runs_ended);
+    $display("dk_fv_recov_tb: %0d runs ended by the episode timer, longest run %0d clocks",
+             runs_by_timer, longest_run);
+    $display("dk_fv_recov_tb: %0d promotions, %0d assertion failures", promotions, failures);
     if (failures != 0) begin
       $fatal(1, "dk_fv_recov_tb: %0d assertion failures", failures);
     end

@@ -5,7 +5,8 @@
 module dk_fv_sat_ffe
   import dk_pkg::*;
 #(
-  parameter int unsigned Lanes = 2
+  parameter int unsigned Lanes    = 2,
+  parameter bit          AllTaps  = 1'b1
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -106,9 +107,12 @@ module dk_fv_sat_ffe
   always_comb begin
     assume (rst_ni == !init_q);
     if (rst_ni && !init_q) begin
+      // every tap, or the taps beside the cursor and the two ends
       for (int k = 0; k < FfeTaps; k++) begin
-        assert (upd_coef[k] == expected[k]);
-        assert (upd_sat[k] == clamp[k]);
+        if (AllTaps || (k == 0) || (k == TapBefore) || (k == TapAfter) || (k == FfeTaps - 1)) begin
+          assert (upd_coef[k] == expected[k]);
+          assert (upd_sat[k] == clamp[k]);
+        end
       end
     end
   end

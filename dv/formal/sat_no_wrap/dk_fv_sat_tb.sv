@@ -163,7 +163,8 @@ module dk_fv_sat_tb;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_offset
     `DK_FV_CHECK(a_tim_offset, u_timing.u_timing.offset_update[p]
-                               |=> 48'($signed(u_timing.g_pair[p].offset)) == $past(u_timing.offset_next[p]))
+                               |=> 48'($signed(u_timing.g_pair[p].offset))
+                                   == $past(u_timing.offset_next[p]))
   end
 
   // ==========================================================================
@@ -318,9 +319,10 @@ module dk_fv_sat_tb;
       end
     end
 
-    $display("dk_fv_sat_tb: seed %0d, %0d cycles, clamps seen: counter %0d, canceller %0d, FFE %0d (%0d cursor pair steps), DFE %0d, timing %0d, %0d assertion failures",
-             Seed, Cycles, counter_clamps, canc_clamps, ffe_clamps, ffe_pair_steps, dfe_clamps,
-             tim_clamps, failures);
+    $display("dk_fv_sat_tb: seed %0d, %0d cycles, %0d assertion failures", Seed, Cycles, failures);
+    $display("dk_fv_sat_tb: clamps seen: counter %0d, canceller %0d, FFE %0d, DFE %0d, timing %0d",
+             counter_clamps, canc_clamps, ffe_clamps, dfe_clamps, tim_clamps);
+    $display("dk_fv_sat_tb: %0d FFE steps of the cursor pair", ffe_pair_steps);
     if (failures != 0) begin
       $fatal(1, "dk_fv_sat_tb: %0d assertion failures", failures);
     end
