@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test mutants synth syn-thp clean
+.PHONY: all lint elab test mutants study-train study-canc synth syn-thp clean
 
 all: lint elab test
 
@@ -57,6 +57,18 @@ MUTANT_FLAGS ?=
 
 mutants:
 	bash dv/mutants/run.sh $(MUTANT_FLAGS)
+
+# ============================================================================
+# Training study on the NumPy adaptive model
+# ============================================================================
+
+STUDY_FLAGS ?=
+
+study-train:
+	python3 dv/py/train_study.py $(STUDY_FLAGS)
+
+study-canc:
+	python3 dv/py/train_study.py --push $(STUDY_FLAGS)
 
 # ============================================================================
 # Synthesis

@@ -256,3 +256,407 @@ figures measured on the built design are in the README.
 * 1,906 checkpoint words in the full build against 2,048 per bank.
 * 45 dB of cancellation with two bits below the ADC LSB through the
   conditioning, the replica and the subtraction.
+
+7 Training convergence study
+============================
+
+7.1 Method
+----------
+
+The study runs the double-precision model of the adaptive receiver, with the
+fixed-point update steps of the Interface Specification, sections 12 and 13,
+through QUIET (30,000 vectors), TRAIN (60,000 vectors) and DATA (16,000
+vectors) on the channel cases of the link tests, with the register values of
+the adaptive tests (``CANC_STEP`` 6, 12, 13, ``FFE_STEP`` 8, 11, 5,
+``ANNEAL`` 4096, ``T_SETTLE`` 256, ``EXPORT_MSE`` 0xC00, ``EXPORT_DWELL``
+0x800). The ap build runs twice the vectors, so every run has the same number
+of symbols. Each candidate runs with data seeds 1, 2 and 3 unless the table
+says otherwise. The candidates are options of the model that are off by
+default, so the reference file of the adaptive tests is unchanged. The runs
+are made by ``make study-train`` (``dv/py/train_study.py``, at most three
+processes), whose ``STUDY_FLAGS`` select the candidates, channels, seeds and
+TRAIN length. The canceller figures of section 7.6 are made by
+``make study-canc``.
+
+The figures of a run are the TADP vectors until the export, the TADP vectors
+until the TRAIN slicer SNR of the worst pair (over 1,024 symbols) stays within
+1 dB of its final value ("settled"), the PAM16 symbol errors of the four pairs
+over DATA after its first 2,000 vectors, and the slicer SNR of each pair over
+the last 8,192 symbols of DATA. The seed spread is the largest difference,
+over the pairs, between the best and the worst seed of one pair.
+
+7.2 Candidates and results
+--------------------------
+
+The candidates are the following:
+
+* ``base``: the schedule of the Interface Specification, cursor-only start.
+* ``hold``: the DFE adapts alone (FFE held) for the first 8,192 TADP vectors,
+  then the FFE anneal of section 13.2 starts.
+* ``hold_anneal``: ``hold`` with the TRAIN anneal continued to FFE shift 13
+  and the DFE shift stepped with it up to 8 before the export.
+* ``anneal``: ``base`` with the same finer anneal.
+* ``hold_pc``: ``hold`` with the FFE update multiplied by the fixed
+  preconditioner ``Q^T Q``, ``Q = (1 - 0.75 z^-1)^2``, truncated to the 24
+  taps, and ``FFE_START`` 6.
+* ``reference``: TRAIN decisions taken from the transmitted PAM2 symbol
+  (a receiver locked to a known training sequence), cursor-only start.
+* ``table_hold``, ``table_ref``: a start from a table of four insertion-loss
+  classes per rate (FFE taps 3 to 9 and DFE taps 1 to 16 in steps of 1/16),
+  chosen by the mean ``|C|`` in TSET, with ``hold`` or with reference
+  decisions.
+* ``model90_hold``: ``hold`` from the pair-average MMSE FFE and DFE of the
+  same cable model at 90 m.
+* ``model_hold``: ``hold`` from the pair-average MMSE FFE (24 taps) and DFE
+  (48 taps) of the cable model at the channel's own length.
+* ``pair_hold``: ``hold`` from the MMSE FFE and DFE of a nominal cable at
+  each pair's own length, so only the skin and dielectric spread of the pairs
+  is unknown to the start.
+* ``model_pc``: ``model_hold`` with the preconditioner of ``hold_pc`` at
+  ``FFE_START`` 8, and ``model_pc_dwell`` the same with ``EXPORT_DWELL``
+  0x4000.
+* ``case_hold``: ``hold`` from the case's own FFE and precoder taps, the
+  bound for any preset.
+
+The table below gives the results on the noise-free channels. Each cell
+gives the TADP vectors to the export, the TADP vectors until settled, the
+symbol errors and the DATA SNR in dB over the pairs and seeds, with the seed
+spread in parentheses. A dash means that the candidate was not run on that
+channel. "No export" means that the MSE trigger did not hold within TRAIN, so
+DATA ran with a zero precoder and every pair ended near 24 dB.
+
+.. list-table:: Training candidates, noise-free channels, TRAIN 60,000 vectors
+   :header-rows: 1
+   :widths: 14 22 22 22 20
+
+   * - Candidate
+     - 100 m 10G full
+     - 30 m 2.5G full
+     - 55 m 10G full
+     - 100 m 5G ap
+   * - ``base``
+     - no export
+     - 14,331 / 2,683 / 0 / 48.70 to 49.13 (0.29)
+     - 14,316 / 41,684 to 58,684 / 0 / 38.23 to 40.37 (1.24)
+     - 101,404 to 102,620 / 101,684 to 106,684 / 94 to 109 / 28.82 to 34.00 (0.37)
+   * - ``hold``
+     - no export
+     - 22,523 / 36,683 to 43,683 / 0 / 36.29 to 37.01 (0.69)
+     - 50,780 to 53,628 / 48,684 to 58,684 / 684 to 962 / 27.29 to 28.51 (1.17)
+     - 100,820 to 108,396 / 94,684 to 118,684 / 677 to 761 / 27.47 to 29.51 (0.37)
+   * - ``hold_anneal``
+     - no export
+     - 30,715 / 37,683 to 43,683 / 0 / 36.34 to 37.20 (0.81)
+     - -
+     - -
+   * - ``anneal``
+     - -
+     - -
+     - seed 1: 22,508 / 58,684 / 0 / 38.20 to 39.92
+     - -
+   * - ``hold_pc``
+     - no export
+     - -
+     - -
+     - -
+   * - ``reference``
+     - no export
+     - -
+     - -
+     - -
+   * - ``table_hold``
+     - no export
+     - -
+     - -
+     - -
+   * - ``table_ref``
+     - no export
+     - -
+     - -
+     - -
+   * - ``model90_hold``
+     - no export
+     - -
+     - -
+     - -
+   * - ``model_hold``
+     - 22,508 / 32,684 to 37,684 / 39 to 54 / 29.25 to 32.69 (0.29)
+     - 22,523 / 9,683 / 0 / 51.07 to 51.45 (0.22)
+     - 22,508 / 23,684 to 35,684 / 0 / 43.57 to 44.33 (0.23)
+     - 22,508 / 77,684 to 91,684 / 0 / 39.47 to 41.27 (0.35)
+   * - ``model_hold``, TRAIN 200,000
+     - 22,508 / 73,684 to 96,684 / 5 to 8 / 30.28 to 33.17 (0.25)
+     - -
+     - -
+     - -
+   * - ``pair_hold``
+     - 22,508 / 23,684 to 47,684 / 26 to 49 / 29.53 to 33.93 (0.22)
+     - -
+     - -
+     - 22,508 / 87,684 to 98,684 / 0 / 38.45 to 41.85 (0.23)
+   * - ``pair_pc``
+     - 22,508 / 37,684 to 41,684 / 1 to 2 / 30.92 to 34.35 (0.40)
+     - -
+     - -
+     - -
+   * - ``model_pc``
+     - 22,508 / 37,684 to 41,684 / 1 / 31.11 to 33.65 (0.33)
+     - 22,523 / 13,683 / 0 / 48.41 to 48.81 (0.27)
+     - 22,508 / 25,684 to 35,684 / 0 / 43.07 to 43.50 (0.26)
+     - 22,508 / 29,684 to 34,684 / 0 / 39.68 to 40.29 (0.17)
+   * - ``model_pc_dwell``
+     - 36,844 / 37,684 to 41,684 / 0 to 1 / 31.38 to 33.74 (0.18)
+     - -
+     - -
+     - -
+   * - ``model_pc_dwell``, TRAIN 120,000
+     - 36,844 / 46,684 to 52,684 / 0 / 31.98 to 34.17 (0.27)
+     - -
+     - -
+     - -
+   * - ``case_hold``
+     - 22,508 / 10,684 to 13,684 / 0 / 32.53 to 34.53 (0.28)
+     - -
+     - -
+     - -
+
+The noisy channels were run with ``model_hold`` only. The table below gives
+the results in the same form.
+
+.. list-table:: ``model_hold`` on the noisy channels
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Channel
+     - Export (TADP vectors)
+     - Settled
+     - Symbol errors
+     - SNR (seed spread)
+   * - 100 m 10G full
+     - 29,068 to 31,708
+     - 20,684 to 27,684
+     - 578 to 630
+     - 27.63 to 29.81 (0.22)
+   * - 30 m 2.5G full
+     - 22,523
+     - 9,683
+     - 0
+     - 50.75 to 51.05 (0.14)
+   * - 55 m 10G full
+     - 22,508
+     - 16,684 to 21,684
+     - 0
+     - 41.12 to 41.93 (0.35)
+   * - 100 m 5G ap
+     - 22,508
+     - 60,684 to 64,684
+     - 0
+     - 38.11 to 39.74 (0.20)
+
+The FFE regressor sets the pace of every candidate without a close start.
+The table below gives the eigenvalue spread of its correlation matrix (pair 0)
+and of the product with the preconditioner of ``hold_pc``.
+
+.. table:: Eigenvalue spread of the FFE regressor
+
+   ==========  =========  ====================
+   Channel     Plain      With ``Q^T Q``
+   ==========  =========  ====================
+   30 m 2.5G   5          293
+   55 m 10G    141        50
+   100 m 5G    409        39
+   100 m 10G   5,356      73
+   ==========  =========  ====================
+
+With the DFE taking the post-cursor, the FFE taps after the cursor leave the
+error unchanged and the slow modes are those of the pre-cursor taps. Their
+spread is still 968 to 1,182 at 100 m 10G, because the MMSE cursor at that
+length is the sample before the pulse peak (the first post-cursor, 1.20 times
+the cursor, becomes ``b1`` of 1.6 after the FFE). The competing decision one
+symbol later is the peak itself, which is why the DFE has its second stable
+state there.
+
+7.3 Findings
+------------
+
+The start point decides the outcome. From the cursor-only start no candidate
+exports at 100 m 10G within 60,000 TADP vectors, with the FFE held or not,
+with the preconditioner, and with reference decisions, which remove every
+false lock and leave only the slow modes. The four-class table and a start
+computed for a 90 m cable do not export either. A start within the pair
+spread of the true channel exports at the first strobe the schedule allows
+(22,508 TADP vectors, 22,523 at 2.5G) on every noise-free channel.
+
+Holding the FFE while the DFE adapts helps only with a close start. From the
+cursor-only start it moves the post-cursor into the DFE with the FFE gain
+still at 1, and the joint solution is then reached along the slow modes. At
+30 m 2.5G the end point drops from 48.70 to 49.13 dB to 36.29 to 37.01 dB,
+and at 55 m 10G the export comes after 50,780 to 53,628 vectors with symbol
+errors in DATA.
+
+With a close start the end point no longer depends on the path. ``b1`` of
+the exported set agrees within 0.01 over the seeds, and the seed spread of the
+DATA SNR is 0.22 to 0.35 dB, against 1.24 dB at 55 m 10G for ``base``. The SNR
+reached is close to that of the MMSE design of the channel case (pair 0: 44.2
+against 44.7 dB at 55 m 10G, 51.3 against 51.7 dB at 30 m 2.5G). A finer
+anneal at the end of TRAIN did not change the exported set or the end point
+(``anneal`` against ``base`` at 55 m 10G, seed 1: within 0.23 dB on every
+pair), because the spread comes from the start and not from the step noise.
+
+At 100 m 10G a close start alone is not enough. ``model_hold`` and
+``pair_hold`` export a correct set, but two pairs end near 29.5 dB with 26 to
+54 symbol errors, against 32.53 to 34.53 dB and no errors from the case's own
+taps, because the FFE is still converging along its slowest mode when the DFE
+freezes. The preconditioner takes that mode: ``model_pc`` ends at 31.11 to
+33.65 dB with one error per seed, and ``model_pc_dwell`` at 31.38 to
+33.74 dB with one error in one of three seeds. With 120,000 TRAIN vectors
+``model_pc_dwell`` ends at 31.98 to 34.17 dB with no errors on any seed,
+within 0.55 dB of the case's own taps on the worst pair.
+With a stricter export threshold (``EXPORT_MSE`` 0x300) the trigger never
+holds within 120,000 vectors. The preconditioner must be off on short
+channels, where it raises the spread: ``model_pc`` reaches only 48.41 to
+48.81 dB at 30 m 2.5G against 51.07 to 51.45 dB for ``model_hold``, and 0.5 to
+0.8 dB less at 55 m 10G. At 100 m 5G in the ap build it settles in 30,000
+instead of 80,000 vectors at about the same SNR.
+
+7.4 Chosen scheme
+-----------------
+
+TRAIN starts from a preset instead of the cursor-only start. The receiver
+measures the far-end level of each pair in TSET, and the preset FFE (24 taps)
+and DFE (48 taps) of the nearest insertion-loss class are loaded per pair over
+the coefficient bus. The DFE then adapts alone for ``FFE_HOLD`` strobes
+(8,192 in the study) before the FFE anneal begins. On the 100 m classes of
+10G and 5G the FFE update is preconditioned with ``Q^T Q``,
+``Q = (1 - 0.75 z^-1)^2``, and at 10G the export dwell is 0x4000 strobes and
+TRAIN lasts 120,000 vectors. The export needs the MSE trigger and the export
+guard of section 7.5. A TADP phase that does not export within its limit
+restarts from the next class.
+
+The preset table is data of the system, not of the block, so it can follow
+the cable model of the product. The study shows that at 100 m 10G the preset
+must match each pair to within a few percent of length, so a class spacing of
+10 m is too coarse. The level measure was not validated as a class selector:
+the mean ``|C|`` of one pair in TSET varies by up to 13 % between seeds. The
+10GBASE-T startup allows a training time of the order of 100 ms to 1 s, that
+is tens of millions of vectors, so a search over classes of 2 to 5 m with
+about 60,000 to 120,000 TADP vectors each fits the product. A simulation
+test can afford 100,000 to 300,000 vectors, that is one class: the 100 m 10G
+run above takes 166,000 vectors from QUIET to the end of DATA.
+
+A bit-exact preconditioner needs no multiplier. ``Q^T`` and ``Q`` are each two
+passes of ``u[k] - u[k + 1] + (u[k + 1] >>> 2)`` (and the mirrored pass) over
+the 24 gradient sums before the rounding, that is 96 adders of about 40 bits
+per pair in four pipeline stages. One adder per stage is estimated to fit
+2.5 ns in ASAP7, which was not synthesized. The tap loads use the existing
+coefficient bus.
+
+7.5 Export guard
+----------------
+
+The guard is judged in the strobe in which the MSE trigger of the
+Interface Specification, section 13.4, would hold. It uses quantities that
+are formed over the dwell window without a multiplier, since ``s[n]`` is
++1 or -1:
+
+* cursor gain ``G = sum(Yu[n] * s[n]) / (1152 * N)`` over the ``N`` symbols
+  of the window, with ``Yu`` the FFE output in units of 1/128 level,
+* main FFE tap: the cursor tap 6 has the largest ``|Ff[k]|`` of the 24 taps,
+* first DFE tap ``b1`` inside the window of the preset class.
+
+The table below gives the quantities at the export, or at the end of TRAIN
+without one, for the states met in the study.
+
+.. list-table:: Guard quantities
+   :header-rows: 1
+   :widths: 34 22 14 30
+
+   * - State
+     - ``G``
+     - Main tap
+     - ``b1`` (class value)
+   * - Correct sets from a preset (``model_hold``, ``pair_hold``, ``model_pc``, ``case_hold``, noise-free and noisy)
+     - 0.90 to 1.10
+     - 6
+     - within 0.12 of the class value
+   * - Correct sets from the cursor-only start (``base``, exported)
+     - 0.97 to 1.01
+     - 6
+     - -0.03 to 0.65, no class
+   * - Collapsed FFE (``FFE_START`` 5, 100 m 10G, end of TRAIN)
+     - 0.00 (one pair of 12: 0.93)
+     - 6
+     - 0.25 to 1.05 (1.64)
+   * - Early lock (``table_hold``, 100 m 10G, 4 pairs of 12)
+     - 0.73 to 0.81
+     - 5
+     - 0.50 to 0.63 (1.64)
+   * - One symbol late (decisions delayed by one symbol, exported)
+     - 0.98 to 1.00
+     - 7
+     - 0.49 to 0.55 at 55 m 10G (0.96), 0.06 to 0.07 at 30 m 2.5G (0.37)
+   * - Lock of ``hold_pc`` (100 m 10G, end of TRAIN)
+     - 0.96 to 1.02
+     - 6
+     - 0.91 to 0.95 (1.64)
+   * - Unconverged start (``model90_hold``, 100 m 10G, end of TRAIN)
+     - 0.93 to 1.00
+     - 6
+     - 1.46 to 1.50 (1.64)
+
+The rules below separate every correct set from every wrong lock in the
+study, with margin:
+
+* ``G`` from 0.75 to 1.25 (correct sets 0.90 to 1.10 at the export, up to
+  1.16 at the end of TRAIN, collapsed FFE 0.00),
+* the main FFE tap is tap 6 (the early lock has tap 5, the late lock tap 7),
+* with a preset start, ``b1`` within 0.25 of the class value (correct sets
+  within 0.12, the lock of ``hold_pc`` 0.69 below, the late lock 0.41 below).
+
+A start that has not converged (``model90_hold``) passes the guard but not
+the MSE trigger, which remains the test of convergence. The correlation of the
+FFE output with the next decision (``sum(Yu[n] * s[n + 1])``) was measured as
+well. It stays below 0.15 in every state but the early lock (0.21 to 0.24), so
+it adds nothing to the main-tap rule and is left out.
+
+7.6 Canceller tracking in DATA
+------------------------------
+
+In DATA the canceller error is the modulo-slicer error passed through the
+time-reversed FFE. The update therefore has the right sign only while the
+residual of the disturbed tap stays inside the decision interval of the PAM16
+slicer. A residual ``r`` of peak ``P`` levels at the slicer, with the uniform
+precoder output as regressor, gives an expected update of ``gain(P)`` times
+the correct one. The table below gives the gain from the sawtooth error.
+
+.. table:: Gain of the DATA update against the peak residual
+
+   ===========  ====  ====  ====  =====  =====  =====  =====
+   ``P``        0.9   1.0   1.2   1.4    1.6    2.0    2.5
+   ``gain(P)``  1.00  1.00  0.24  -0.05  -0.14  -0.13  -0.01
+   ===========  ====  ====  ====  =====  =====  =====  =====
+
+A push of a quarter of the largest echo tap, as in ``canc_manual_modes``, puts
+a residual of about 1.6 levels at the slicer at 10G and about 1.0 level at
+2.5G in the model, so the model moves the tap 1,200 to 4,400 LSB the wrong
+way at 10G and 10,000 LSB back at 2.5G in 5,000 symbols (``make study-canc``).
+The figures of the design (632 LSB back at 10G, 2,900 LSB away at 2.5G) fit
+the same curve if the AGC gain of the testbench puts the 2.5G residual
+between about 1.3 and 2.4 levels, but the slicer level of the testbench runs
+was not measured, so this is not shown. The regressor is aligned: moving it by one symbol either way in the model reduces
+the movement of a small push to noise (under 160 LSB) at both rates, while a
+consistent wrong-way drift needs the sawtooth.
+
+Within the decision interval the tracking is linear and slow. At the reset
+``CANC_D`` a push of 1/8 to 1/64 of the tap returns 5 to 7 % in 5,000 symbols
+at 10G and 3.4 to 3.8 % at 2.5G (time constants of about 80,000 and 140,000
+symbols).
+The rate differs with the FFE energy of the channel, which scales the adjoint
+error.
+
+The fix is in the specification and the test, not in the hardware. DATA
+tracking holds only for residuals below one PAM16 level at the slicer, and a
+larger disturbance is a divergence for the recovery supervisor. The test must
+push by at most 1/16 of the tap in DATA (residual under 0.4 level) and check
+that the tap moves back, and the specification should state the tracking
+time constant at the reset ``CANC_D``.

@@ -48,7 +48,10 @@ list is the authority, and this section groups its entries.
        and at shift 8 the slowest mode takes about 126,000 vectors, so even
        with the hold TRAIN reaches only 25 to 29 dB after 120,000 vectors.
        No register setting within the Interface Specification was found that
-       converges. A fix needs a change to the FFE update itself.
+       converges. The Design Review, section 7, shows that a preset start
+       with a DFE-first stage converges on the other channels and exports a
+       correct set at 100 m 10G, where two pairs still end near 29.5 dB with
+       symbol errors after 60,000 TRAIN vectors.
    * - other ``adapt_*`` entries
      - Slicer SNR of one pair 0.50 to 0.77 dB away from the NumPy reference
        (``adapt_30m_2g5`` is 0.56 dB above it), or symbol errors at 100 m 5G,
@@ -175,8 +178,12 @@ weaknesses found by probes and by reasoning.
      - With ``CANC_D`` at its reset value, an echo tap pushed off its value
        moved back only 632 LSB in a DATA run at 10G, against 137,000 to
        643,000 LSB in QUIET, and moved 2,900 LSB further away at 2.5G
-       (``canc_manual_modes``, model and design agree). The specification
-       states no rate for DATA tracking.
+       (``canc_manual_modes``, model and design agree). The push of a
+       quarter of the tap puts a residual of more than one PAM16 level at
+       the slicer, where the modulo-slicer error gives the update no reliable
+       sign (Design Review, section 7.6). The specification states no rate
+       for DATA tracking, and the test does not yet push within the decision
+       interval.
    * - ``canc_step_wide``
      - Its tap-movement figure is 0 LSB on the correct design, so it shows
        that wide step fields are carried to the cancellers only through the

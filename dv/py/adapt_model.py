@@ -92,6 +92,18 @@ class Options:
     trace_every:      int = 0                # vectors between trace points, 0 for none
     preset_canceller: bool = False           # start from the case's fixed canceller words
     preset_equalizer: bool = False           # case FFE from the start, case precoder in DATA
+    # training candidates, off by default
+    ffe_hold:         int = 0                # TADP vectors with the FFE held, DFE adapting
+    precond:          float = 0.0            # a of the FFE gradient preconditioner Q = (1 - a z^-1)^order
+    precond_order:    int = 0
+    ffe_preset:       object = None          # callable (TSET level per pair) -> FFE filter taps per pair
+    dfe_preset:       object = None          # callable (TSET level per pair) -> DFE taps b per pair
+    train_floor:      int = -1               # FFE shift that ends the TRAIN anneal, -1 for FFE_FLOOR
+    dfe_floor:        int = -1               # DFE shift stepping with A up to this, -1 for fixed DFE_SHIFT
+    ffe_last:         int = 23               # last FFE tap updated in TRAIN, later taps held
+    guard:            bool = False           # collect the export guard quantities
+    echo_push:        tuple = None           # (tap, delta in stored LSB) added to echo taps at DATA entry
+    reference:        int = -1               # TRAIN decisions from the partner symbol this many symbols back
 
 
 @dataclass
@@ -107,6 +119,10 @@ class Result:
     mse_train:    np.ndarray = None
     limited:      int = 0
     trace:        list = field(default_factory=list)
+    guard:        dict = None
+    tset_level:   np.ndarray = None
+    symbol_errors: np.ndarray = None
+    echo_start:   np.ndarray = None
 
 
 # ============================================================================
@@ -172,12 +188,12 @@ class Schedule:
         self.phase = after[index]
         self.tadp_start = starts[index] - lag
 
-    def anneal(self, w):
+    def anneal(self, w, floor=-1):
         """FFE shift A of vector w in TADP, FFE_START from the strobe that enters it."""
+        floor = self.s.ffe_floor if floor < 0 else floor
         start = self.tadp_start[w]
         steps = (w - start) // max(1, self.s.anneal)
-        return min(self.s.ffe_floor, self.s.ffe_start + steps) if self.s.ffe_start < self.s.ffe_floor \
-            else self.s.ffe_start
+        return min(floor, self.s.ffe_start + steps) if self.s.ffe_start < floor else self.s.ffe_start
 
 
 # ============================================================================
@@ -261,9 +277,16 @@ def simulate(case, rate, settings, plan, opts):
             for j in range(3):
                 w_next[p, j] = case.next_taps(p, j, next_taps) * 256.0
     w_dfe = np.zeros((cm.PAIRS, DFE_TAPS))
+    if opts.preset_equalizer and plan.train == 0:
+        w_ffe[:] = np.array([case.ffe_taps(p) for p in range(cm.PAIRS)]) * 256.0
     canc = np.zeros((cm.PAIRS, count + cm.FFE_TAPS))      # C, with 24 leading zeros
     err = np.zeros((cm.PAIRS, count + cm.FFE_TAPS))       # err, 24 trailing zeros
     soft = np.zeros((cm.PAIRS, count))
+    ffe_out = np.zeros((cm.PAIRS, count))
+    train_floor = settings.ffe_floor if opts.train_floor < 0 else opts.train_floor
+    tset_sum = np.zeros(cm.PAIRS)
+    tset_count = 0
+    preset_done = False
     sign = np.zeros((cm.PAIRS, count + DFE_TAPS))         # s, with 48 leading zeros
     mse = np.zeros(cm.PAIRS)
     dwell = 0
@@ -306,6 +329,12 @@ def simulate(case, rate, settings, plan, opts):
 
         # partner switches to its precoder at DATA entry with the exported set
         if lo == data_start:
+            if opts.guard and result.guard is None:
+                result.guard = guard_quantities(ffe_out, sign, lo - lanes, lo, settings.export_dwell * lanes,
+                                                w_ffe, w_dfe)
+            if opts.echo_push is not None:
+                w_echo[:, opts.echo_push[0]] += opts.echo_push[1]
+                result.echo_start = w_echo[:, opts.echo_push[0]].copy()
             if opts.preset_equalizer:
                 export_taps = np.array([case.thp[p] for p in range(cm.PAIRS)], dtype=np.int64)
             if export_taps is None:
@@ -325,9 +354,23 @@ def simulate(case, rate, settings, plan, opts):
         c_block = 16.0 * samples[:, lo:hi] - replica / 2.0**20
         canc[:, cm.FFE_TAPS + lo:cm.FFE_TAPS + hi] = c_block
 
+        # level in TSET and the preset at the first TADP vector
+        if phase == TSET:
+            tset_sum += np.abs(c_block).sum(axis=1)
+            tset_count += hi - lo
+        if phase == TADP and opts.ffe_preset is not None and not preset_done:
+            result.tset_level = tset_sum / max(1, tset_count)
+            w_ffe[:] = np.asarray(opts.ffe_preset(result.tset_level), dtype=float) * 256.0
+            pending = [item for item in pending if item[1] is not w_ffe]
+            if opts.dfe_preset is not None:
+                w_dfe[:] = np.asarray(opts.dfe_preset(result.tset_level), dtype=float) * 2.0**21
+                pending = [item for item in pending if item[1] is not w_dfe]
+            preset_done = True
+
         # FFE
         c_win = sliding_window_view(canc[:, lo + 1:cm.FFE_TAPS + hi], cm.FFE_TAPS, axis=1)[:, :, ::-1]
         y = np.einsum("plk,pk->pl", c_win, w_ffe) / 2.0**28 * 128.0
+        ffe_out[:, lo:hi] = y
 
         # DFE and slicer, units of 1/128 level
         if mode == TRAIN:
@@ -339,6 +382,8 @@ def simulate(case, rate, settings, plan, opts):
                 r = np.einsum("pk,pk->p", bd, sign[:, n:n + DFE_TAPS])
                 q[:, i] = np.clip(y[:, i] - r, -2048.0, 2047.0)
                 d[:, i] = np.where(q[:, i] >= 0, 9.0, -9.0)
+                if opts.reference >= 0 and phase == TADP:
+                    d[:, i] = 9.0 * np.sign(partner[:, n - opts.reference])
                 sign[:, n + DFE_TAPS] = np.sign(d[:, i])
         elif mode == DATA:
             q = y - 4096.0 * np.floor((y + 2048.0) / 4096.0)
@@ -360,15 +405,23 @@ def simulate(case, rate, settings, plan, opts):
 
         # FFE update
         ffe_shift = None
-        if phase == TADP:
-            ffe_shift = sched.anneal(w)
+        held = phase == TADP and w - sched.tadp_start[w] < opts.ffe_hold
+        if phase == TADP and not held:
+            ffe_shift = sched.anneal(w - opts.ffe_hold, train_floor)
         elif phase == DTRK:
             ffe_shift = settings.ffe_floor
         if ffe_shift is not None:
             count_v = hi_w - w
             grad = np.einsum("pvl,pvlk->pvk", e.reshape(cm.PAIRS, count_v, lanes),
                              c_win.reshape(cm.PAIRS, count_v, lanes, cm.FFE_TAPS))
+            # preconditioner Q^T Q on the gradient, truncated to the 24 taps
+            for _ in range(opts.precond_order):
+                grad[:, :, :-1] -= opts.precond * grad[:, :, 1:].copy()
+            for _ in range(opts.precond_order):
+                grad[:, :, 1:] -= opts.precond * grad[:, :, :-1].copy()
             step = rnd(grad, ffe_shift)
+            if mode == TRAIN:
+                step[:, :, opts.ffe_last + 1:] = 0.0
             if mode == DATA and opts.pair_taps_rule:
                 mean = np.floor(0.5 * (step[:, :, 5] + step[:, :, 7]))
                 step[:, :, 5] = mean
@@ -381,7 +434,11 @@ def simulate(case, rate, settings, plan, opts):
             count_v = hi_w - w
             grad = np.einsum("pvl,pvlk->pvk", e.reshape(cm.PAIRS, count_v, lanes),
                              s_win.reshape(cm.PAIRS, count_v, lanes, DFE_TAPS))
-            post(hi_w + delay_dfe, w_dfe, rnd(64.0 * grad, settings.dfe_shift).sum(axis=1))
+            dfe_shift = settings.dfe_shift
+            if opts.dfe_floor >= 0:
+                steps = sched.anneal(max(sched.tadp_start[w], w - opts.ffe_hold), train_floor) - settings.ffe_start
+                dfe_shift = min(opts.dfe_floor, settings.dfe_shift + max(0, steps))
+            post(hi_w + delay_dfe, w_dfe, rnd(64.0 * grad, dfe_shift).sum(axis=1))
 
         # canceller error vectors of this block, with their round-robin blocks
         source = None
@@ -436,7 +493,8 @@ def simulate(case, rate, settings, plan, opts):
                 w_ffe[:] = np.array([case.ffe_taps(p) for p in range(cm.PAIRS)]) * 256.0
 
         # export trigger, checked per block
-        if phase == TADP and export_vector < 0 and sched.anneal(w) == settings.ffe_floor:
+        if phase == TADP and export_vector < 0 and not held \
+                and sched.anneal(w - opts.ffe_hold, train_floor) == train_floor:
             if np.all(np.floor(mse / 256.0) < settings.export_mse):
                 dwell += hi_w - w
                 if dwell >= settings.export_dwell:
@@ -445,6 +503,9 @@ def simulate(case, rate, settings, plan, opts):
                     over = np.abs(export_taps[:, 0]) > 16383
                     limited = int(np.sum(over))
                     export_taps[:, 0] = np.clip(export_taps[:, 0], -16383, 16383)
+                    if opts.guard:
+                        result.guard = guard_quantities(ffe_out, sign, lo, hi, settings.export_dwell * lanes,
+                                                        w_ffe, w_dfe)
             else:
                 dwell = 0
 
@@ -471,12 +532,54 @@ def simulate(case, rate, settings, plan, opts):
     residual = near[:, lo:count] - replica
     result.residual = 10.0 * np.log10(np.mean(echo_adc[:, lo:count] ** 2, axis=1)
                                       / np.mean(residual ** 2, axis=1))
+    result.symbol_errors = symbol_errors(soft, partner_index, data_start, count, lanes)
     result.export_vector = export_vector
     result.limited = limited
     result.ffe = w_ffe.copy()
     result.dfe = w_dfe.copy()
     result.echo = w_echo.copy()
     return result
+
+
+# ============================================================================
+# Export guard quantities and symbol errors
+# ============================================================================
+
+def guard_quantities(ffe_out, sign, lo, hi, span, w_ffe, w_dfe):
+    """FFE output against the PAM2 decisions over the dwell before the export."""
+    start = max(DFE_TAPS, lo + DFE_TAPS - span)
+    stop = hi + DFE_TAPS - 1
+    y = ffe_out[:, start - DFE_TAPS:stop - DFE_TAPS]
+    s = sign[:, start:stop]
+    level = 9.0 * 128.0
+
+    def corr(lag):
+        # y[n] against s[n - lag]
+        if lag >= 0:
+            return np.mean(y[:, lag:] * s[:, :s.shape[1] - lag], axis=1) / level
+        return np.mean(y[:, :lag] * s[:, -lag:], axis=1) / level
+
+    taps = w_ffe / 2.0**22
+    return {"g0": corr(0), "pre1": corr(-1), "post1": corr(1),
+            "b1": w_dfe[:, 0] / 2.0**21, "bsum": np.abs(w_dfe).sum(axis=1) / 2.0**21,
+            "peak": np.argmax(np.abs(taps), axis=1), "fsum": np.abs(taps).sum(axis=1)}
+
+
+def symbol_errors(soft, index, data_start, count, lanes):
+    """DATA decisions against the partner levels, best alignment, first 2,000 vectors skipped."""
+    first = data_start + 2000 * lanes
+    if first + 64 >= count:
+        return None
+    decision = np.clip(2.0 * np.floor(soft[:, first:count] / 256.0) + 1.0, -15.0, 15.0)
+    errors = np.zeros(cm.PAIRS, dtype=np.int64)
+    for p in range(cm.PAIRS):
+        best = None
+        for lag in range(0, 40):
+            sent = 2.0 * index[p, first - lag:count - lag] - 15.0
+            wrong = int(np.count_nonzero(decision[p] != sent))
+            best = wrong if best is None else min(best, wrong)
+        errors[p] = best
+    return errors
 
 
 # ============================================================================
