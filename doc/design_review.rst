@@ -420,8 +420,11 @@ DATA ran with a zero precoder and every pair ended near 24 dB.
      - -
      - -
 
-The noisy channels were run with ``model_hold`` only. The table below gives
-the results in the same form.
+The noisy channels were run with ``model_hold`` and, on the 100 m channels
+at 10G and 5G, with the preconditioned candidates of section 7.4. The table
+below gives the results in the same form. The noisy cases are designed for a
+slicer SNR of 30 dB on the worst pair at 100 m 10G, where PAM16 has symbol
+errors.
 
 .. list-table:: ``model_hold`` on the noisy channels
    :header-rows: 1
@@ -432,7 +435,7 @@ the results in the same form.
      - Settled
      - Symbol errors
      - SNR (seed spread)
-   * - 100 m 10G full
+   * - 100 m 10G full, ``model_hold``
      - 29,068 to 31,708
      - 20,684 to 27,684
      - 578 to 630
@@ -452,6 +455,21 @@ the results in the same form.
      - 60,684 to 64,684
      - 0
      - 38.11 to 39.74 (0.20)
+   * - 100 m 10G full, ``model_pc_dwell``, TRAIN 120,000
+     - 36,844 to 37,340
+     - 27,684 to 32,684
+     - 115 to 148
+     - 28.83 to 30.97 (0.21)
+   * - 100 m 5G full, ``model_pc``
+     - 22,518
+     - 12,686 to 14,686
+     - 0
+     - 38.80 to 40.00 (0.17)
+   * - 100 m 5G ap, ``model_pc``
+     - 22,508
+     - 25,684 to 30,684
+     - 0
+     - 38.35 to 39.10 (0.19)
 
 The FFE regressor sets the pace of every candidate without a close start.
 The table below gives the eigenvalue spread of its correlation matrix (pair 0)
@@ -485,7 +503,9 @@ with the preconditioner, and with reference decisions, which remove every
 false lock and leave only the slow modes. The four-class table and a start
 computed for a 90 m cable do not export either. A start within the pair
 spread of the true channel exports at the first strobe the schedule allows
-(22,508 TADP vectors, 22,523 at 2.5G) on every noise-free channel.
+(22,508 TADP vectors, 22,523 at 2.5G) on every noise-free channel, and with
+the preconditioner on the 100 m channels at 10G and 5G every noise-free
+channel of both builds ends without symbol errors (section 7.4).
 
 Holding the FFE while the DFE adapts helps only with a close start. From the
 cursor-only start it moves the post-cursor into the DFE with the FFE gain
@@ -532,6 +552,96 @@ the coefficient bus. The DFE then adapts alone for ``FFE_HOLD`` strobes
 TRAIN lasts 120,000 vectors. The export needs the MSE trigger and the export
 guard of section 7.5. A TADP phase that does not export within its limit
 restarts from the next class.
+
+The table below gives the chosen scheme on every noise-free channel of both
+builds, seeds 1 to 3, beside the slicer SNR of the reference file of the
+adaptive tests (today's schedule, one seed, TRAIN 40,000 vectors). The
+preset is the pair-average one of ``model_hold`` in every row.
+
+.. list-table:: Chosen scheme on every noise-free channel
+   :header-rows: 1
+   :widths: 18 26 12 22 22
+
+   * - Channel
+     - Candidate
+     - Symbol errors
+     - SNR in dB (seed spread)
+     - Today's schedule
+   * - 30 m 10G full
+     - ``model_hold``
+     - 0
+     - 48.28 to 48.77 (0.15)
+     - 43.70 to 44.39
+   * - 55 m 10G full
+     - ``model_hold``
+     - 0
+     - 43.57 to 44.33 (0.23)
+     - 38.89 to 39.29
+   * - 100 m 10G full
+     - ``model_pc_dwell``, TRAIN 120,000
+     - 0
+     - 31.98 to 34.17 (0.27)
+     - no export
+   * - 30 m 5G full
+     - ``model_hold``
+     - 0
+     - 50.00 to 50.50 (0.25)
+     - 47.00 to 47.28
+   * - 55 m 5G full
+     - ``model_hold``
+     - 0
+     - 47.18 to 47.79 (0.15)
+     - 44.34 to 44.70
+   * - 100 m 5G full
+     - ``model_pc``
+     - 0
+     - 40.32 to 41.44 (0.23)
+     - 29.08 to 34.16
+   * - 30 m 2.5G full
+     - ``model_hold``
+     - 0
+     - 51.07 to 51.45 (0.22)
+     - 48.67 to 48.85
+   * - 55 m 2.5G full
+     - ``model_hold``
+     - 0
+     - 48.97 to 49.41 (0.14)
+     - 47.03 to 47.60
+   * - 100 m 2.5G full
+     - ``model_hold``
+     - 0
+     - 44.83 to 45.73 (0.17)
+     - 43.26 to 44.09
+   * - 30 m 5G ap
+     - ``model_hold``
+     - 0
+     - 50.15 to 50.62 (0.28)
+     - 47.24 to 47.56
+   * - 55 m 5G ap
+     - ``model_hold``
+     - 0
+     - 47.18 to 47.83 (0.12)
+     - 44.15 to 44.89
+   * - 100 m 5G ap
+     - ``model_pc``
+     - 0
+     - 39.68 to 40.29 (0.17)
+     - no export
+   * - 30 m 2.5G ap
+     - ``model_hold``
+     - 0
+     - 51.00 to 51.34 (0.19)
+     - 48.90 to 49.14
+   * - 55 m 2.5G ap
+     - ``model_hold``
+     - 0
+     - 48.90 to 49.45 (0.26)
+     - 47.21 to 47.72
+   * - 100 m 2.5G ap
+     - ``model_hold``
+     - 0
+     - 44.80 to 45.65 (0.08)
+     - 43.04 to 44.05
 
 The preset table is data of the system, not of the block, so it can follow
 the cable model of the product. The study shows that at 100 m 10G the preset

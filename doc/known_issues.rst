@@ -48,10 +48,11 @@ list is the authority, and this section groups its entries.
        and at shift 8 the slowest mode takes about 126,000 vectors, so even
        with the hold TRAIN reaches only 25 to 29 dB after 120,000 vectors.
        No register setting within the Interface Specification was found that
-       converges. The Design Review, section 7, shows that a preset start
-       with a DFE-first stage converges on the other channels and exports a
-       correct set at 100 m 10G, where two pairs still end near 29.5 dB with
-       symbol errors after 60,000 TRAIN vectors.
+       converges. The Design Review, section 7, shows in the NumPy model
+       that a preset start with a DFE-first stage, and on the 100 m
+       channels at 10G and 5G a preconditioned FFE update, trains every
+       noise-free channel without symbol errors. It needs a preset table
+       and registers that the Interface Specification does not have.
    * - other ``adapt_*`` entries
      - Slicer SNR of one pair 0.50 to 0.77 dB away from the NumPy reference
        (``adapt_30m_2g5`` is 0.56 dB above it), or symbol errors at 100 m 5G,
