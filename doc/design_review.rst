@@ -473,7 +473,8 @@ errors.
 
 The FFE regressor sets the pace of every candidate without a close start.
 The table below gives the eigenvalue spread of its correlation matrix (pair 0)
-and of the product with the preconditioner of ``hold_pc``.
+and of the product with the preconditioner of ``hold_pc``
+(``make study-train STUDY_FLAGS=--spread``).
 
 .. table:: Eigenvalue spread of the FFE regressor
 
@@ -488,7 +489,7 @@ and of the product with the preconditioner of ``hold_pc``.
 
 With the DFE taking the post-cursor, the FFE taps after the cursor leave the
 error unchanged and the slow modes are those of the pre-cursor taps. Their
-spread is still 968 to 1,182 at 100 m 10G, because the MMSE cursor at that
+spread is still 853 to 1,253 over the pairs at 100 m 10G, because the MMSE cursor at that
 length is the sample before the pulse peak (the first post-cursor, 1.20 times
 the cursor, becomes ``b1`` of 1.6 after the FFE). The competing decision one
 symbol later is the peak itself, which is why the DFE has its second stable
@@ -737,18 +738,19 @@ time-reversed FFE. The update therefore has the right sign only while the
 residual of the disturbed tap stays inside the decision interval of the PAM16
 slicer. A residual ``r`` of peak ``P`` levels at the slicer, with the uniform
 precoder output as regressor, gives an expected update of ``gain(P)`` times
-the correct one. The table below gives the gain from the sawtooth error.
+the correct one. The table below gives the gain from the sawtooth error
+(``make study-canc``).
 
 .. table:: Gain of the DATA update against the peak residual
 
    ===========  ====  ====  ====  =====  =====  =====  =====
    ``P``        0.9   1.0   1.2   1.4    1.6    2.0    2.5
-   ``gain(P)``  1.00  1.00  0.24  -0.05  -0.14  -0.13  -0.01
+   ``gain(P)``  1.00  1.00  0.24  -0.05  -0.14  -0.12  -0.01
    ===========  ====  ====  ====  =====  =====  =====  =====
 
 A push of a quarter of the largest echo tap, as in ``canc_manual_modes``, puts
 a residual of about 1.6 levels at the slicer at 10G and about 1.0 level at
-2.5G in the model, so the model moves the tap 1,200 to 4,400 LSB the wrong
+2.5G in the model (cursor tap of the FFE, precoder output up to 512 codes), so the model moves the tap 1,200 to 4,400 LSB the wrong
 way at 10G and 10,000 LSB back at 2.5G in 5,000 symbols (``make study-canc``).
 The figures of the design (632 LSB back at 10G, 2,900 LSB away at 2.5G) fit
 the same curve if the AGC gain of the testbench puts the 2.5G residual
@@ -767,6 +769,6 @@ error.
 The fix is in the specification and the test, not in the hardware. DATA
 tracking holds only for residuals below one PAM16 level at the slicer, and a
 larger disturbance is a divergence for the recovery supervisor. The test must
-push by at most 1/16 of the tap in DATA (residual under 0.4 level) and check
+push by at most 1/16 of the tap in DATA (residual of at most 0.4 level) and check
 that the tap moves back, and the specification should state the tracking
 time constant at the reset ``CANC_D``.

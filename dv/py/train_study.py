@@ -270,9 +270,55 @@ def push(job):
                       am.Options(seed=seed, preset_canceller=True, preset_equalizer=True,
                                  echo_push=(tap, -delta), regressor_shift=shift))
     moved = res.echo[:, tap] - res.echo_start
-    return (f"push {rate:3s} strobes {strobes:6d} ref/{fraction:<3d} ({delta:7d} LSB) shift {shift:2d} "
+
+    # peak at the slicer in levels, precoder output up to 512 codes, cursor tap of the FFE only
+    peak = delta / 2.0**20 * 512.0 * case.ffe_taps(0)[cm.FFE_CURSOR] / 2.0**13 / 128.0
+    return (f"push {rate:3s} strobes {strobes:6d} ref/{fraction:<3d} ({delta:7d} LSB, peak {peak:4.2f}) "
+            f"shift {shift:2d} "
             f"seed {seed} moved {' '.join(f'{v:8.0f}' for v in moved)} "
             f"snr {' '.join(f'{v:5.1f}' for v in res.snr)}")
+
+
+def sawtooth_gain(peaks, count=2000000):
+    """DATA update against the correct one for a uniform residual of the given peak in levels."""
+    u = np.random.default_rng(1).uniform(-1.0, 1.0, count)
+    gains = []
+    for peak in peaks:
+        wrapped = peak * u - 2.0 * np.floor((peak * u + 1.0) / 2.0)
+        gains.append(np.mean(wrapped * u) / (peak * np.mean(u * u)))
+    return gains
+
+
+# ============================================================================
+# FFE regressor spread
+# ============================================================================
+
+def spread(length, rate, a=0.75, order=2):
+    """Eigenvalue spread of the FFE regressor of pair 0, plain and with Q^T Q."""
+    from scipy.linalg import toeplitz
+    case = cm.read_case(os.path.join(CASE_DIR, f"ch_{length}m_{rate}.txt"))
+    _, taps = cm.symbol_taps(case.cable[0], case.lead, case.osr, 0)
+    lags = np.concatenate([np.correlate(taps, taps, "full")[len(taps) - 1:], np.zeros(cm.FFE_TAPS)])
+    corr = toeplitz(lags[:cm.FFE_TAPS])
+    q = np.array([1.0])
+    for _ in range(order):
+        q = np.convolve(q, [1.0, -a])
+    pre = np.concatenate([np.correlate(q, q, "full")[len(q) - 1:], np.zeros(cm.FFE_TAPS)])
+    plain = np.linalg.eigvalsh(corr)
+    shaped = np.sort(np.real(np.linalg.eigvals(toeplitz(pre[:cm.FFE_TAPS]) @ corr)))
+
+    # taps 0 to 6 with the symbols before the cursor symbol removed, as a DFE leaves them
+    ahead = []
+    for p in range(cm.PAIRS):
+        first, taps = cm.symbol_taps(case.cable[p], case.lead, case.osr, 0)
+        rows = np.zeros((cm.FFE_CURSOR + 1, cm.FFE_CURSOR + 1))
+        for k in range(cm.FFE_CURSOR + 1):
+            for j in range(first, first + len(taps)):
+                if 0 <= k + j <= cm.FFE_CURSOR:
+                    rows[k, cm.FFE_CURSOR - k - j] += taps[j - first]
+        values = np.linalg.eigvalsh(rows @ rows.T)
+        ahead.append(values[-1] / values[0])
+    return plain[-1] / plain[0], shaped[-1] / shaped[0], min(ahead), max(ahead)
 
 
 def main():
@@ -287,9 +333,19 @@ def main():
     parser.add_argument("--noise", action="store_true")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--push", action="store_true", help="canceller tracking in DATA instead")
+    parser.add_argument("--spread", action="store_true", help="FFE regressor spread instead")
     args = parser.parse_args()
 
+    if args.spread:
+        for length, rate in ((30, "2g5"), (55, "10g"), (100, "5g"), (100, "10g")):
+            plain, shaped, low, high = spread(length, rate)
+            print(f"spread {length:3d}m {rate:3s} plain {plain:7.0f} preconditioned {shaped:5.0f} "
+                  f"pre-cursor taps {low:5.0f} to {high:5.0f}")
+        return
+
     if args.push:
+        peaks = (0.9, 1.0, 1.2, 1.4, 1.6, 2.0, 2.5)
+        print("gain " + " ".join(f"{p:.1f}:{g:.2f}" for p, g in zip(peaks, sawtooth_gain(peaks))))
         jobs = [(rate, 2500, fraction, shift, seed) for rate in ("10g", "2g5")
                 for fraction in (4, 8, 16, 64) for shift in (0,) for seed in args.seeds]
         jobs += [(rate, 2500, 64, shift, args.seeds[0]) for rate in ("10g", "2g5") for shift in (-1, 1)]
