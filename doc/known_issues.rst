@@ -48,7 +48,11 @@ list is the authority, and this section groups its entries.
        and at shift 8 the slowest mode takes about 126,000 vectors, so even
        with the hold TRAIN reaches only 25 to 29 dB after 120,000 vectors.
        No register setting within the Interface Specification was found that
-       converges. A fix needs a change to the FFE update itself.
+       converges. The Design Review, section 7, shows in the NumPy model
+       that a preset start with a DFE-first stage, and on the 100 m
+       channels at 10G and 5G a preconditioned FFE update, trains every
+       noise-free channel without symbol errors. It needs a preset table
+       and registers that the Interface Specification does not have.
    * - other ``adapt_*`` entries
      - Slicer SNR of one pair 0.50 to 0.77 dB away from the NumPy reference
        (``adapt_30m_2g5`` is 0.56 dB above it), or symbol errors at 100 m 5G,
@@ -173,8 +177,12 @@ weaknesses found by probes and by reasoning.
      - With ``CANC_D`` at its reset value, an echo tap pushed off its value
        moved back only 632 LSB in a DATA run at 10G, against 137,000 to
        643,000 LSB in QUIET, and moved 2,900 LSB further away at 2.5G
-       (``canc_manual_modes``, model and design agree). The specification
-       states no rate for DATA tracking.
+       (``canc_manual_modes``, model and design agree). The push of a
+       quarter of the tap puts a residual of more than one PAM16 level at
+       the slicer, where the modulo-slicer error gives the update no reliable
+       sign (Design Review, section 7.6). The specification states no rate
+       for DATA tracking, and the test does not yet push within the decision
+       interval.
    * - ``canc_step_wide``
      - Its tap-movement figure is 0 LSB on the correct design, so it shows
        that wide step fields are carried to the cancellers only through the
