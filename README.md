@@ -169,7 +169,7 @@ measured each figure is given.
 |------|-------|-------------------|------------|-------------|
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
-| `dk_ffe` (one pair, with its update logic) | 290,221 | +383 ps | product register to group sum | `make syn-ffe` |
+| `dk_ffe` (one pair, with its update logic) | 289,144 | +311 ps | step shift register to a coefficient register | `make syn-ffe` |
 | `dk_thp` (whole, four pairs) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
 | `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
