@@ -71,6 +71,7 @@ void Model::State::reset() {
     precoder[p].clear();
   }
   new_set      = true;
+  status_ready = 0;
   full_retrain = false;
   tx_events    = TxEvents();
   tx_head      = 0;
@@ -250,6 +251,7 @@ void Model::State::step(const PortsIn& in) {
   if (strobe && commit_pending) commit_strobe();
   if (apb_apply) reg_write(apb_offset, apb_wdata, apb_strb);
   count_events();
+  status_ready = ready_at_end();
 
   // rate, mode and strobe counter
   if (flush_now) {
@@ -325,6 +327,17 @@ bool Model::State::set_ready(int pair) const {
   const bool bus_change = bus_land.valid && bus_land.write &&
                           bus_land.addr >= base + 1 && bus_land.addr <= base + 48;
   return !bus_change && shadow_valid[pair] == all && cycle >= last_change[pair] + kReadyDelay;
+}
+
+// Sets ready in this cycle, taken after its load word and bus write landed:
+// a change in this cycle makes the pair not ready in it.
+uint8_t Model::State::ready_at_end() const {
+  const uint64_t all = (uint64_t(1) << 48) - 1;
+  uint8_t mask = 0;
+  for (int p = 0; p < kPairs; ++p) {
+    if (shadow_valid[p] == all && cycle >= last_change[p] + kReadyDelay) mask |= uint8_t(1u << p);
+  }
+  return mask;
 }
 
 void Model::State::transmit_strobe(const PortsIn& in) {

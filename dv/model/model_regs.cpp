@@ -87,8 +87,14 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
     ffe_word[pair][local - 0x1C0] = word;
     ffe_filt[pair][local - 0x1C0] = int32_t(floor_shift(word, 8));
   } else if (local < 0x240) {
+    // tap 1 limited to the load stream's range, reported in the next cycle
     const int tap = int(local - 0x200);
-    shadow[pair][tap - 1] = int16_t(wrap_s(data, 16));
+    int64_t coef = wrap_s(data, 16);
+    if (tap == 1 && (coef >= 16384 || coef <= -16384)) {
+      coef = coef > 0 ? 16383 : -16383;
+      tx_events.load_error = true;
+    }
+    shadow[pair][tap - 1] = int16_t(coef);
     shadow_valid[pair] |= uint64_t(1) << (tap - 1);
     last_change[pair] = cycle;
   } else if (local == 0x240) {
@@ -223,11 +229,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     case kRegId:    return kIdValue;
     case kRegBuild: return build_word();
     case kRegStatus: {
-      uint32_t ready = 0;
-      for (int p = 0; p < kPairs; ++p) {
-        if (set_ready(p)) ready |= 1u << p;
-      }
-      return uint32_t(rate) | (uint32_t(mode) << 2) | (ready << 4) | (full_retrain ? 0x100u : 0u);
+      return uint32_t(rate) | (uint32_t(mode) << 2) | (uint32_t(status_ready) << 4) | (full_retrain ? 0x100u : 0u);
     }
     case kRegCtrl:         return ctrl;
     case kRegLoopStep:     return loop_step;

@@ -86,8 +86,9 @@ void Model::State::receive_stages(const PortsIn& in) {
         break;
       case kAgeReport:    stage_report(v);              break;
       case kAgeAdjRead:   stage_adjoint(v);             break;
+      case kAgeTimRead:   stage_timing_read(v, in.master); break;
       case kAgeTimWrite:   // and the FFE update
-        stage_timing(v, in.master);
+        stage_timing(v);
         stage_ffe_update(v);
         break;
       case kAgeTimReport:  // and the adjoint error arrival
@@ -329,7 +330,15 @@ void Model::State::stage_report(RxVector& v) {
 // Timing loop
 // ============================================================================
 
-void Model::State::stage_timing(RxVector& v, bool master) {
+void Model::State::stage_timing_read(RxVector& v, bool master) {
+  v.tim_kp     = kp_shift();
+  v.tim_ki     = ki_shift();
+  v.tim_ko     = ko_shift();
+  v.tim_limit  = loss_limit();
+  v.tim_master = master;
+}
+
+void Model::State::stage_timing(RxVector& v) {
   if (!tim_en() || super.adapt.tim_hold || !training_or_data(v.mode)) return;
 
   int     unfrozen = 0;
@@ -343,15 +352,15 @@ void Model::State::stage_timing(RxVector& v, bool master) {
 
   bool hit = false;
   int64_t next_integrator = integrator;
-  if (!master) next_integrator = sat_s(integrator + round_shift(avg, ki_shift()), 32, hit);
-  const int64_t next_common = sat_s(phase_common + round_shift(avg, kp_shift()) + next_integrator, 32, hit);
+  if (!v.tim_master) next_integrator = sat_s(integrator + round_shift(avg, v.tim_ki), 32, hit);
+  const int64_t next_common = sat_s(phase_common + round_shift(avg, v.tim_kp) + next_integrator, 32, hit);
   int64_t next_offset[kPairs];
   for (int p = 0; p < kPairs; ++p) {
     next_offset[p] = offset[p];
-    if (!v.frozen[p]) next_offset[p] = sat_s(offset[p] + round_shift(v.zp[p] - avg, ko_shift()), 32, hit);
+    if (!v.frozen[p]) next_offset[p] = sat_s(offset[p] + round_shift(v.zp[p] - avg, v.tim_ko), 32, hit);
   }
 
-  const int64_t limit = 1024 * int64_t(loss_limit());
+  const int64_t limit = 1024 * int64_t(v.tim_limit);
   for (int p = 0; p < kPairs; ++p) {
     const int64_t before = unwrapped_code(phase_common, offset[p]);
     const int64_t after  = unwrapped_code(next_common, next_offset[p]);

@@ -11,6 +11,7 @@
 
 #include "../unit/ckpt/ckpt_unit_model.h"
 #include "dk_model.h"
+#include "thp_model.h"
 
 namespace {
 
@@ -961,7 +962,32 @@ void check_rate_change_retrain() {
 
 }  // namespace
 
+// ============================================================================
+// Precoder: look-ahead coefficients with 16 fraction bits and six symbols
+// from a zero state, worked out by hand from the recursion
+// ============================================================================
+
+void check_thp() {
+  int16_t taps[48] = {16383, -5000, 1234};
+  const dk::ThpSet set = dk::thp_prepare(taps);
+  expect("precoder N2", 0, 0, set.n2, 8191);
+  const int64_t look[4] = {-236584, 220915, -59738, 9871};
+  for (int k = 2; k <= 5; ++k) expect("precoder C", k, 0, set.c[k], look[k - 2]);
+
+  dk::ThpPrecoder thp;
+  const int levels[6] = {15, -15, 7, 13, -1, 15};
+  const int64_t codes[6] = {480, -416, 325, 464, 324, 66};
+  const int64_t folds[6] = {0, -1, 1, -1, -1, 0};
+  const int64_t fine[6] = {30720, -26620, 20787, 29714, 20762, 4205};
+  for (int n = 0; n < 6; ++n) {
+    expect("precoder code", n, n, thp.step(levels[n], set), codes[n]);
+    expect("precoder fold count", n, n, thp.last().w, folds[n]);
+    expect("precoder fed-back value", n, n, thp.last().xf, fine[n]);
+  }
+}
+
 int main() {
+  check_thp();
   check_train_convergence(kFfeEnable, true, false);
   check_train_convergence(0x1, false, true);
   check_echo_convergence();

@@ -93,6 +93,7 @@ constexpr int kAgeDfeRead    = 15;
 constexpr int kAgeSlicer     = 16;
 constexpr int kAgeDfeWrite   = 18;
 constexpr int kAgeAdjRead    = 21;
+constexpr int kAgeTimRead    = 22;
 constexpr int kAgeTimWrite   = 23;
 constexpr int kAgeTimReport  = 24;
 constexpr int kAgeAdjReport  = 25;
@@ -283,6 +284,11 @@ struct RxVector {
 
   int64_t zp[kPairs];
   bool    frozen[kPairs];
+  int     tim_kp;                       // loop settings read one cycle before the update
+  int     tim_ki;
+  int     tim_ko;
+  int     tim_limit;
+  bool    tim_master;
   bool    tim_loss[kPairs];
   bool    tim_sat;
 
@@ -506,6 +512,7 @@ struct Model::State {
   uint64_t    shadow_valid[kPairs];
   int64_t     last_change[kPairs];
   bool        new_set;
+  uint8_t     status_ready;     // sets ready in the previous cycle, as STATUS shows them
   ThpSet      live[kPairs];
   ThpPrecoder precoder[kPairs];
   bool        full_retrain;
@@ -655,6 +662,7 @@ struct Model::State {
   bool rate_supported(int r) const;
   bool strobe_now() const { return !flush_now && strobe_count == 0; }
   bool set_ready(int pair) const;
+  uint8_t ready_at_end() const;
   void flush_clear();
   void transmit_strobe(const PortsIn& in);
   void transmit_stages();
@@ -671,7 +679,8 @@ struct Model::State {
   void stage_output(const RxVector& v);
   void stage_blw_form(RxVector& v);
   void stage_report(RxVector& v);
-  void stage_timing(RxVector& v, bool master);
+  void stage_timing_read(RxVector& v, bool master);
+  void stage_timing(RxVector& v);
   void stage_timing_report(const RxVector& v);
   int64_t replica_sum(const int32_t* filt, int taps, int source, int lane) const;
 

@@ -51,8 +51,8 @@ ThpSet thp_prepare(const int16_t taps[48]) {
   set.n2 = int32_t(n2);
 
   for (int k = 2; k <= kLookTaps; ++k) {
-    const int64_t sum = big_b[k] * 8192 - b1 * big_b[k - 1] + n2 * big_b[k - 2] + 4096;
-    set.c[k] = int32_t(shift_floor(sum, 13));
+    const int64_t sum = big_b[k] * 8192 - b1 * big_b[k - 1] + n2 * big_b[k - 2] + 512;
+    set.c[k] = int32_t(shift_floor(sum, 10));
   }
   return set;
 }
@@ -74,21 +74,21 @@ void ThpPrecoder::clear() {
 }
 
 int16_t ThpPrecoder::step(int level, const ThpSet& set) {
-  int64_t u = int64_t(level) * (int64_t(1) << 24);
-  u -= (int64_t(set.b[1]) * e_[1]) * 2048;
-  u += (int64_t(set.n2) * e_[2]) * 2048;
+  int64_t u = int64_t(level) * (int64_t(1) << 27);
+  u -= (int64_t(set.b[1]) * e_[1]) * 16384;
+  u += (int64_t(set.n2) * e_[2]) * 16384;
   for (int k = 2; k <= kLookTaps; ++k) u -= int64_t(set.c[k]) * xf_[k];
-  u = wrap(u, 33);
+  u = wrap(u, 36);
 
   // DAC code and fold count
-  const int64_t r = wrap(shift_floor(u + (int64_t(1) << 18), 19), 14);
+  const int64_t r = wrap(shift_floor(u + (int64_t(1) << 21), 22), 14);
   const int64_t r_bits = r & 0x3FFF;
   const int64_t x = wrap(r_bits, 10);
   const int64_t w = wrap(((r_bits >> 10) & 0xF) + ((r_bits >> 9) & 1), 4);
   const int64_t e = int64_t(level) - 32 * w;
 
   // fine value, folded with the fold count of the DAC code
-  const int64_t rf = wrap(shift_floor(u + 4096, 13), 20);
+  const int64_t rf = wrap(shift_floor(u + (int64_t(1) << 15), 16), 20);
   const int64_t xf = wrap(wrap(rf - w * 65536, 20), 17);
 
   for (int k = kLookTaps; k > 1; --k) xf_[k] = xf_[k - 1];

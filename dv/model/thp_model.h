@@ -13,12 +13,12 @@ namespace dk {
 struct ThpSet {
   int32_t b[49];   // b[1..48] = Bk, Q3.13
   int32_t n2;      // N2, units 2^-13
-  int32_t c[51];   // c[2..50] = Ck, units 2^-13
+  int32_t c[51];   // c[2..50] = Ck, units 2^-16
 };
 
 // Internals of the last step, for coverage only
 struct ThpStepInfo {
-  int64_t u;       // pre-fold sum, 33-bit two's complement, units 2^-24
+  int64_t u;       // pre-fold sum, 36-bit two's complement, units 2^-27
   int32_t r;       // rounded pre-fold value, 14-bit two's complement
   int32_t w;       // fold count, -8 .. 7
   int32_t e;       // extended symbol

@@ -82,11 +82,11 @@ ThpBound thp_bound(const int16_t taps[48]) {
     decayed = n > 64 && std::fabs(h1) < 1e-15 && std::fabs(h2) < 1e-15;
   }
 
-  // look-ahead coefficients B N rounded to 2^-13
+  // look-ahead coefficients B N rounded to 2^-16
   double sum_d = 0.0;
   for (int k = 2; k <= 50; ++k) {
     const double exact = b[k] - b1 * b[k - 1] + n2 * b[k - 2];
-    const double rounded = std::floor(exact * 8192.0 + 0.5) / 8192.0;
+    const double rounded = std::floor(exact * 65536.0 + 0.5) / 65536.0;
     sum_d += std::fabs(rounded - exact);
   }
 

@@ -818,6 +818,13 @@ TB_TEST(coef_rw) {
     b.coef_write(w, value);
     const int width = cbus_width(w);
     expect[w] = ((w & 0x3FF) == 0x240 && w < 0x1000) ? (value & 0xFFFFFF) : sign_extend32(value, width);
+
+    // precoder tap 1 is limited to [-16383, 16383] on a bus write
+    if (w < 0x1000 && (w & 0x3FF) == 0x201) {
+      const int32_t coef = static_cast<int32_t>(expect[w]);
+      if (coef >= 16384) expect[w] = 16383;
+      if (coef <= -16384) expect[w] = static_cast<uint32_t>(-16383);
+    }
   }
   b.run(8);
   for (const auto& e : expect) {

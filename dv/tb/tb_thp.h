@@ -41,7 +41,7 @@ class Precoder {
     n2_ = (b(1) * b(1) + (1 << 14)) >> 15;
     c_.fill(0);
     for (int k = 2; k <= kLookTaps; ++k)
-      c_[k] = floor_shift(b(k) * 8192 - b(1) * b(k - 1) + n2_ * b(k - 2) + 4096, 13);
+      c_[k] = floor_shift(b(k) * 8192 - b(1) * b(k - 1) + n2_ * b(k - 2) + 512, 10);
     clear();
   }
 
@@ -54,11 +54,11 @@ class Precoder {
   // one symbol at level a, returns the DAC code
   int step(int level) {
     const int64_t u_pre = prefold(level);
-    const int64_t r = wrap_signed(floor_shift(u_pre + (1 << 18), 19), 14);
+    const int64_t r = wrap_signed(floor_shift(u_pre + (1 << 21), 22), 14);
     const int64_t code = wrap_signed(r, 10);
     const int64_t fold = wrap_signed(((r >> 10) & 0xF) + ((r >> 9) & 1), 4);
     const int64_t extended = level - 32 * fold;
-    const int64_t fine = wrap_signed(floor_shift(u_pre + (1 << 12), 13), 20);
+    const int64_t fine = wrap_signed(floor_shift(u_pre + (1 << 15), 16), 20);
     const int64_t fed_back = wrap_signed(fine - 65536 * fold, 17);
     for (int k = kLookTaps; k > 1; --k) x_[k] = x_[k - 1];
     x_[1] = fed_back;
@@ -71,7 +71,7 @@ class Precoder {
 
   // pre-fold value that level would give, rounded to the DAC grid, state kept
   int64_t rounded_prefold(int level) const {
-    return wrap_signed(floor_shift(prefold(level) + (1 << 18), 19), 14);
+    return wrap_signed(floor_shift(prefold(level) + (1 << 21), 22), 14);
   }
 
   int64_t last_r() const { return last_r_; }
@@ -79,11 +79,11 @@ class Precoder {
   int64_t n2() const { return n2_; }
 
  private:
-  // U in units of 2^-24 level, modulo 2^33, on the fed-back fine values
+  // U in units of 2^-27 level, modulo 2^36, on the fed-back fine values
   int64_t prefold(int level) const {
-    int64_t u = int64_t(level) * (int64_t(1) << 24) - (b_[1] * e1_) * 2048 + (n2_ * e2_) * 2048;
+    int64_t u = int64_t(level) * (int64_t(1) << 27) - (b_[1] * e1_) * 16384 + (n2_ * e2_) * 16384;
     for (int k = 2; k <= kLookTaps; ++k) u -= c_[k] * x_[k];
-    return wrap_signed(u, 33);
+    return wrap_signed(u, 36);
   }
 
   std::array<int64_t, kThpTaps + 1> b_{};

@@ -81,15 +81,11 @@ ThpOut ThpUnit::outputs(const ThpIn& in) const {
   ThpOut out = out_;
   out.tx_ready = in.strobe;
   out.ld_ready = in.mode != kModeData;
-  out.set_ready = set_ready_mask(in);
 
-  // the flush cycle is not a strobe cycle, so a vector due in it is dropped,
-  // and every event reported in it is suppressed
-  if (in.flush) {
-    out.dac_valid = false;
-    out.hist_valid = false;
-    out.evt = 0;
-  }
+  // The flush cycle is not a strobe cycle, so a DAC vector due in it is
+  // dropped. The history valid bit and the events leave unmasked, and the
+  // units behind them drop what falls in the flush cycle.
+  if (in.flush) out.dac_valid = false;
   return out;
 }
 
@@ -100,6 +96,7 @@ ThpOut ThpUnit::outputs(const ThpIn& in) const {
 void ThpUnit::clock(const ThpIn& in) {
   ThpOut next;
   next.full_retrain = out_.full_retrain;
+  next.set_ready = set_ready_mask(in);
   bool changed[4] = {false, false, false, false};
 
   // bus answer, sampled before this cycle's writes
@@ -164,7 +161,7 @@ void ThpUnit::clock(const ThpIn& in) {
           Coverage& cov = cov_[l];
           if (info.r == -512) cov.r_low++;
           if (info.r == 512) cov.r_high++;
-          if ((info.u & 0x7FFFF) == 0x40000) cov.tie++;
+          if ((info.u & 0x3FFFFF) == 0x200000) cov.tie++;
           if (info.w == 7) cov.w_max++;
           if (info.w == -8) cov.w_min++;
         } else {
@@ -196,11 +193,16 @@ void ThpUnit::clock(const ThpIn& in) {
     new_set_ = in.ld_last;
   }
 
-  // bus write of the previous cycle's request
+  // bus write of the previous cycle's request, tap 1 limited to |B1| <= 16383
   if (stage_valid_ && stage_write_ && owns(stage_addr_)) {
     const int pair = (stage_addr_ >> 10) & 3;
     const int tap = (stage_addr_ & 0x3FF) - 0x200;
-    shadow_[pair][tap] = int16_t(stage_wdata_ & 0xFFFF);
+    int16_t coef = int16_t(stage_wdata_ & 0xFFFF);
+    if (tap == 1 && (coef >= 16384 || coef <= -16384)) {
+      coef = coef > 0 ? 16383 : -16383;
+      next.evt |= kEvtLoadError;
+    }
+    shadow_[pair][tap] = coef;
     valid_[pair][tap] = true;
     changed[pair] = true;
   }

@@ -50,7 +50,7 @@ struct ThpOut {
   int16_t  dac[4][2] = {};
   bool     hist_valid = false;
   int16_t  hist[4][2] = {};
-  uint8_t  set_ready = 0;
+  uint8_t  set_ready = 0;      // sets ready in the previous cycle
   bool     full_retrain = false;
   uint8_t  evt = 0;
   bool     rsp_hit = false;
