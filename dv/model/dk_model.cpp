@@ -72,7 +72,9 @@ void Model::State::reset() {
   }
   new_set      = true;
   status_ready = 0;
-  full_retrain = false;
+  full_retrain      = false;
+  full_retrain_set  = false;
+  full_retrain_rise = false;
   tx_events    = TxEvents();
   tx_head      = 0;
   tx_count     = 0;
@@ -139,8 +141,9 @@ void Model::State::reset() {
   apb_read_issued = false;
   apb_read_return = 0;
 
-  apb_request  = BusOp();
-  bus_now      = BusOp();
+  apb_request    = BusOp();
+  apb_raise_next = BusOp();
+  bus_now        = BusOp();
   bus_land     = BusOp();
   bus_sampling = BusOp();
   bus_answer   = BusOp();
@@ -221,6 +224,8 @@ void Model::State::step(const PortsIn& in) {
 
   // Reads use the state at the start of the cycle. Writes then land in this
   // order: loop updates, history, load stream, bus write, register write.
+  apb_request    = apb_raise_next;
+  apb_raise_next = BusOp();
   bus_sample();
   const bool apb_apply = apb_cycle(in);
   bus_request(strobe);
@@ -279,6 +284,11 @@ void Model::State::step(const PortsIn& in) {
   } else {
     strobe_count = (strobe_count + 1) % strobe_period(rate);
   }
+
+  // the supervisor's request rises a cycle after its cause and wins over a fall
+  if (full_retrain_rise) full_retrain = true;
+  full_retrain_rise = full_retrain_set;
+  full_retrain_set  = false;
 
   ++cycle;
 }

@@ -99,7 +99,7 @@ void Model::State::recov_end(const PortsIn& in, bool strobe) {
   if (flush_now) {
     // a rate change outside OFF asks for a full retrain
     if (mode != kModeOff) {
-      full_retrain = true;
+      full_retrain_set = true;
       r.evt_next |= kRecEvtFullRetrain;
     }
     recov_idle();
@@ -303,7 +303,7 @@ void Model::State::recov_judge(const PortsIn& in) {
         if (r.state_timer >= ack_timeout()) {
           r.state       = kRecFull;
           r.fr_req      = false;
-          full_retrain  = true;
+          full_retrain_set = true;
           r.evt_next   |= kRecEvtFullRetrain;
         }
       }
@@ -314,7 +314,7 @@ void Model::State::recov_judge(const PortsIn& in) {
       if (r.state_timer >= readapt_len()) {
         if (out_any) {
           r.state       = kRecFull;
-          full_retrain  = true;
+          full_retrain_set = true;
           r.evt_next   |= kRecEvtFullRetrain;
         } else {
           recov_enter_watch();

@@ -114,16 +114,11 @@ void Model::State::bus_sample() {
   if (bus_sampling.valid && !bus_sampling.write) bus_sampling.data = bus_read(bus_sampling.addr);
 }
 
-// The APB window passes first in its own cycle, then dk_ckpt grants the
-// rollback or the snapshot.
+// dk_ckpt grants the APB window first in the cycle dk_regs raises it, then
+// the rollback or the snapshot. The granted request is on the bus in the
+// next cycle.
 void Model::State::bus_request(bool strobe) {
-  BusOp apb = apb_request;
-  if (!apb.valid && strobe && commit_pending && coef_armed) {
-    apb.valid = true;
-    apb.write = true;
-    apb.addr  = coef_addr & 0x1FFF;
-    apb.data  = coef_wdata;
-  }
+  const BusOp apb = apb_request;
 
   CkptIn ci;
   ci.rst_n     = true;
@@ -149,7 +144,7 @@ void Model::State::bus_request(bool strobe) {
   const CkptOut out = ckpt.outputs(ci);
   bus_now.valid = out.req.valid;
   bus_now.write = out.req.write;
-  bus_now.apb   = apb.valid;
+  bus_now.apb   = out.req_apb;
   bus_now.addr  = out.req.addr & 0x1FFF;
   bus_now.data  = out.req.wdata;
   recov.ckpt_now = out.evt;
@@ -408,16 +403,16 @@ bool Model::State::apb_cycle(const PortsIn& in) {
 
   if (window_register(apb_offset) && pending) return false;
 
+  // A read command is taken in its setup cycle, or in the cycle after the
+  // commit strobe when it waited; the request goes out in the next cycle.
   if (read_cmd && addr_ok) {
-    if (in.penable) {
-      apb_request.valid = true;
-      apb_request.write = false;
-      apb_request.apb   = true;
-      apb_request.addr  = coef_addr & 0x1FFF;
-      apb_read_issued   = true;
-      apb_read_return = cycle + 2;
-      if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
-    }
+    apb_raise_next.valid = true;
+    apb_raise_next.write = false;
+    apb_raise_next.apb   = true;
+    apb_raise_next.addr  = coef_addr & 0x1FFF;
+    apb_read_issued      = true;
+    apb_read_return      = cycle + 4;
+    if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
     return false;
   }
 
@@ -438,8 +433,13 @@ void Model::State::commit_strobe() {
   tim_step_live  = tim_step;
   canc_step_live = canc_step;
   ffe_step_live  = ffe_step;
-  // the write itself went to the bus in bus_request
+  // the armed write is raised in the next cycle
   if (coef_armed) {
+    apb_raise_next.valid = true;
+    apb_raise_next.write = true;
+    apb_raise_next.apb   = true;
+    apb_raise_next.addr  = coef_addr & 0x1FFF;
+    apb_raise_next.data  = coef_wdata;
     coef_armed = false;
     if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
   }

@@ -121,10 +121,10 @@ void expect(const char* what, int tap, int64_t sample, int64_t got, int64_t want
   }
 }
 
-// The read command samples the word in the cycle after its first access cycle.
+// A read command taken in its setup cycle r samples the word in cycle r + 3.
 int64_t read_word(Driver& d, uint32_t word_addr, int64_t sample, uint32_t& value) {
   d.access(true, kCoefAddr, word_addr);
-  d.idle_until(sample - 2);
+  d.idle_until(sample - 3);
   d.access(true, kCoefCmd, 1);
   value = d.access(false, kCoefRdata, 0);
   return sample;
@@ -547,7 +547,8 @@ void check_recovery_registers() {
 // starts at the end of A; a second one at A + 1 is ignored. READAPT ends at
 // A + 3 with every MSE at 0, WATCH fails again at A + 4 (the flagged counts
 // never cleared), fr_req_o is high from A + 5 and times out at A + 8, so
-// full_retrain_o is high from A + 9 until the strobe Q that samples QUIET.
+// full_retrain_o rises at the end of A + 9 and is high from A + 10 until the
+// strobe Q that samples QUIET.
 // ============================================================================
 
 void check_recovery_failure() {
@@ -598,7 +599,8 @@ void check_recovery_failure() {
   for (int64_t c = e + 7; c <= a; ++c) level(c, true, false, "first request");
   for (int64_t c = a + 1; c <= a + 4; ++c) level(c, false, false, "READAPT");
   for (int64_t c = a + 5; c <= a + 8; ++c) level(c, true, false, "second request");
-  for (int64_t c = a + 9; c <= q; ++c) level(c, false, true, "FULL");
+  level(a + 9, false, false, "FULL entry");
+  for (int64_t c = a + 10; c <= q; ++c) level(c, false, true, "FULL");
   for (int64_t c = q + 1; c <= q + 3; ++c) level(c, false, false, "after QUIET");
 
   // fast_retrain reported at E + 7, status from E + 8, irq_o from E + 9
@@ -624,16 +626,19 @@ void check_recovery_failure() {
 // the cursor of pair 0 (256 echo and 192 NEXT words before the FFE).
 //
 // WATCH from the end of E = S + 3. At E + 2000 the reference becomes 12 for
-// every pair, and the next strobe starts a snapshot: reads from E + 2003, the
-// last at E + 3907, snap_done at E + 3910. Probation P = 4100 promotes at
-// E + 8010, so bank 0 is VALID from E + 8012. The cursor of pair 0 is then written 0, landing at the
-// end of L. Vectors from L - 8 see err = -128, the first raises MSE to 27 at
-// the end of L + 12, above 2R = 24, so the out-of-margin count reaches 4 at
-// L + 16 and the rollback starts (command at L + 17, irq_o from L + 19). Its
-// write of word k goes out at L + 20 + k, word 454 is corrected, and rb_done
-// comes at L + 1925. VERIFY then lasts 12004 strobes, the MSE of pair 0
-// having fallen back to 20 long before, and WATCH returns at the end of
-// L + 13929 with X still set.
+// every pair, and the next strobe starts a snapshot: reads granted from
+// E + 2003, the last at E + 3907, snap_done raised at E + 3911 and reported at
+// E + 3912. Probation P = 4100 promotes at E + 8012, so bank 0 is VALID from
+// E + 8014. The cursor of pair 0 is then written 0: COMMIT access at C0 + 1,
+// commit strobe C0 + 2, request raised at C0 + 3, on the bus at C0 + 4,
+// landing at the end of L = C0 + 5. Vectors from L - 8 see err = -128, the
+// first raises MSE to 27 at the end of L + 12, above 2R = 24, so the
+// out-of-margin count reaches 4 at L + 16 and the rollback starts (command at
+// L + 17, irq_o from L + 19). Its write of word k is granted at L + 20 + k,
+// word 454 is corrected (counted at the end of L + 475), and rb_done is
+// raised at L + 1925 and collected at L + 1926. VERIFY then lasts 12004
+// strobes, the MSE of pair 0 having fallen back to 20 long before, and WATCH
+// returns at the end of L + 13930 with X still set.
 // ============================================================================
 
 void coef_write(Driver& d, uint32_t addr, uint32_t data) {
@@ -690,10 +695,10 @@ void check_recovery_rollback(bool late) {
   d.access(true, kRecSnap, 0x0001FFFFu);
   read_at(e + 2005, 0x134, 12, "MSE_REF of pair 0");
   read_at(e + 2500, kCkptStatus, 0x10, "CKPT_STATUS while writing");
-  pin(e + 3910, kCkptStatus, 0x10, 0x01, "snapshot completion");
+  pin(e + 3911, kCkptStatus, 0x10, 0x01, "snapshot completion");
   read_at(e + 3913, kSnapDoneCnt, 1, "SNAP_DONE_CNT");
-  pin(e + 8011, kCkptStatus, 0x01, 0x02, "promotion");
-  read_at(e + 8014, kSnapPromCnt, 1, "SNAP_PROMOTE_CNT");
+  pin(e + 8013, kCkptStatus, 0x01, 0x02, "promotion");
+  read_at(e + 8016, kSnapPromCnt, 1, "SNAP_PROMOTE_CNT");
 
   // corrupt the cursor of pair 0; COMMIT setup at c0, commit strobe c0 + 2
   d.idle_until(e + 8100);
@@ -701,7 +706,7 @@ void check_recovery_rollback(bool late) {
   d.access(true, kCoefWdata, 0);
   const int64_t c0 = d.cycle();
   d.access(true, kCommit, 1);
-  const int64_t l = c0 + 3;
+  const int64_t l = c0 + 5;
 
   pin(l + 16, kRecStatus, 0x11, 0x1A, "rollback entry");
   read_at(l + 20, kCkptStatus, 0x22, "CKPT_STATUS in the rollback");
@@ -712,9 +717,9 @@ void check_recovery_rollback(bool late) {
   d.access(true, kAdaptCtrl, kRecEnable | kFfeEnable);
 
   pin(l + 475, kEccCorrCnt, 0, 1, "corrected word 454");
-  pin(l + 1925, kRecStatus, 0x1A, 0x1B, "rb_done");
+  pin(l + 1926, kRecStatus, 0x1A, 0x1B, "rb_done");
   read_at(l + 1931, kCkptStatus, 0x02, "CKPT_STATUS after the rollback");
-  pin(l + 13929, kRecStatus, 0x1B, 0x19, "end of VERIFY");
+  pin(l + 13930, kRecStatus, 0x1B, 0x19, "end of VERIFY");
 
   if (irq_seen[l + 18] || !irq_seen[l + 19]) {
     std::printf("FAIL rollback irq_o %d %d at L + 18, L + 19, expected 0 1\n", int(irq_seen[l + 18]),
@@ -800,7 +805,7 @@ void check_recent_rollback(bool late) {
     d.access(true, kCoefWdata, value);
     const int64_t c0 = d.cycle();
     d.access(true, kCommit, 1);
-    return c0 + 3;
+    return c0 + 5;
   };
   const uint32_t bad = uint32_t(-427 * 256);
 
@@ -844,13 +849,15 @@ void check_recent_rollback(bool late) {
 // declares the divergence at C1 + 3 and, with no bank, fr_req_o is high from
 // C1 + 4. An acknowledge at C1 + 10 starts READAPT (40 strobes).
 //
-// FFE_EN is set for the updates written at C1 + 21 and C1 + 22, each adding
+// ADAPT_CTRL reaches the controls two cycles after its write, so FFE_EN is
+// set for the updates written at C1 + 22 and C1 + 23, each adding
 // rnd(16384, FFE_START = 8) = 64 to every tap (8 at FFE_FLOOR). ECHO_EN is
-// then set for the eight cycles C1 + 26 .. C1 + 33, one block each. The
+// then set for the eight cycles C1 + 27 .. C1 + 34, one block each. The
 // adjoint error is rnd(2 * -128, 8) = -1 (Fa = 32 >> 4 at the cursor), every
 // code is -480 (index 0, zero precoder set), so each echo tap gains
 // rnd(960, CANC_T = 4) = 60 once (CANC_D = 20 would give 0). At C1 + 50 the
-// MSE is still above the ceiling, so full_retrain_o is high from C1 + 51.
+// MSE is still above the ceiling, so FULL is entered there and
+// full_retrain_o rises at the end of C1 + 51.
 // ============================================================================
 
 void check_recovery_readapt() {
@@ -907,8 +914,8 @@ void check_recovery_readapt() {
   };
   for (int64_t c = c1; c <= c1 + 3; ++c) level(c, false, false);
   for (int64_t c = c1 + 4; c <= c1 + 10; ++c) level(c, true, false);
-  for (int64_t c = c1 + 11; c <= c1 + 50; ++c) level(c, false, false);
-  for (int64_t c = c1 + 51; c <= c1 + 59; ++c) level(c, false, true);
+  for (int64_t c = c1 + 11; c <= c1 + 51; ++c) level(c, false, false);
+  for (int64_t c = c1 + 52; c <= c1 + 59; ++c) level(c, false, true);
 
   d.access(true, kCoefAddr, 0x1C3u);
   d.access(true, kCoefCmd, 1);
@@ -925,8 +932,8 @@ void check_recovery_readapt() {
 
 // ============================================================================
 // Rate change: from 10G to 2.5G sampled in DATA at R, flush at R + 1,
-// full_retrain_o from R + 2 with REC_EN clear. The same change in OFF raises
-// nothing.
+// full_retrain_o from R + 3 with REC_EN clear (it rises at the end of the
+// cycle after the flush cycle). The same change in OFF raises nothing.
 // ============================================================================
 
 void check_rate_change_retrain() {
@@ -949,7 +956,7 @@ void check_rate_change_retrain() {
     const int64_t r = d.cycle();
     d.idle_until(r + 12);
     for (int64_t c = r; c < r + 12; ++c) {
-      const bool want = mode == 3 && c >= r + 2;
+      const bool want = mode == 3 && c >= r + 3;
       if (full[c] != want) {
         std::printf("FAIL rate change in mode %d: full_retrain_o %d at R + %lld\n", mode, int(full[c]),
                     static_cast<long long>(c - r));

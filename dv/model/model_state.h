@@ -387,8 +387,17 @@ struct Adapt {
   bool dfe_init;
 };
 
+// register fields behind the controls, as they stood in the previous cycle
+struct CtlRegs {
+  uint32_t adapt_ctrl;
+  uint32_t canc_step_live;
+  uint32_t ffe_step_live;
+  int      rate;
+};
+
 struct Super {
-  Adapt adapt;
+  Adapt   adapt;
+  CtlRegs ctl_prev;
   int   ffe_shift_prev;     // FFE step shift of the previous cycle
 
   // schedule registers
@@ -516,6 +525,8 @@ struct Model::State {
   ThpSet      live[kPairs];
   ThpPrecoder precoder[kPairs];
   bool        full_retrain;
+  bool        full_retrain_set;     // FULL entry or flush in this cycle
+  bool        full_retrain_rise;    // the port rises at the end of this cycle
   TxEvents    tx_events;        // reported in the next cycle
   TxVector    tx[kTxSlots];
   int         tx_head;
@@ -613,7 +624,8 @@ struct Model::State {
 
   // coefficient bus: request of this cycle, a write landing at the end of
   // this cycle, reads sampled in this cycle and answered in this cycle
-  BusOp    apb_request;
+  BusOp    apb_request;         // raised by dk_regs in this cycle
+  BusOp    apb_raise_next;      // raised in the next cycle
   BusOp    bus_now;
   BusOp    bus_land;
   BusOp    bus_sampling;
@@ -724,6 +736,7 @@ struct Model::State {
   void     super_end(const PortsIn& in, bool strobe);
   void     super_flush();
   Adapt    super_controls() const;
+  CtlRegs  ctl_regs() const { return {adapt_ctrl, canc_step_live, ffe_step_live, rate}; }
   bool     export_condition() const;
   void     export_sample(int index);
   uint32_t super_status() const;

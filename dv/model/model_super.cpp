@@ -32,48 +32,66 @@ void Model::State::super_reset() {
   export_limit_cnt = 0;
 
   std::memset(&super, 0, sizeof(super));
-  super.phase = kPhaseOff;
-  super.adapt = super_controls();
+  super.phase    = kPhaseOff;
+  super.ctl_prev = ctl_regs();
+  super.adapt    = super_controls();
 }
 
 // ============================================================================
 // Controls to the data path
 // ============================================================================
 
+// The phase, A, the recovery state, the export freeze and the mode are
+// taken as they stand now, the register fields and the rate as they stood
+// in the previous cycle.
 Adapt Model::State::super_controls() const {
   Adapt a;
   std::memset(&a, 0, sizeof(a));
+
+  const CtlRegs& r          = super.ctl_prev;
+  const bool     sched      = (r.adapt_ctrl >> 8) & 1u;
+  const bool     echo_on    = r.adapt_ctrl & 1u;
+  const bool     next_on    = (r.adapt_ctrl >> 1) & 1u;
+  const bool     ffe_on     = (r.adapt_ctrl >> 2) & 1u;
+  const bool     dfe_on     = (r.adapt_ctrl >> 3) & 1u;
+  const int      canc_q     = r.canc_step_live & 0x1F;
+  const int      canc_t     = (r.canc_step_live >> 8) & 0x1F;
+  const int      canc_d     = (r.canc_step_live >> 16) & 0x1F;
+  const int      ffe_first  = r.ffe_step_live & 0x1F;
+  const int      ffe_last   = (r.ffe_step_live >> 8) & 0x1F;
+  const int      dfe_step   = (r.ffe_step_live >> 16) & 0x1F;
+  const int      rate_shift = log2_period(strobe_period(r.rate));
 
   bool canc  = false;
   bool ffe   = false;
   bool dfe   = false;
   int  cstep = 0;
-  int  fstep = ffe_floor();
+  int  fstep = ffe_last;
 
   // the error source follows the mode in every phase
   a.canc_quiet = mode == kModeQuiet;
 
-  if (sched_en()) {
+  if (sched) {
     const int phase = super.phase;
     a.agc_hold = !(phase == kPhaseQset || phase == kPhaseTset);
     a.dc_hold  = phase == kPhaseOff || phase == kPhaseHold;
     a.blw_hold = !(phase == kPhaseTadp || phase == kPhaseDtrk);
-    a.tim_hold = a.blw_hold || (phase == kPhaseTadp && super.anneal < ffe_floor());
+    a.tim_hold = a.blw_hold || (phase == kPhaseTadp && super.anneal < ffe_last);
     switch (phase) {
       case kPhaseQcan:
         canc         = true;
-        cstep        = canc_q_shift();
+        cstep        = canc_q;
         break;
       case kPhaseTadp:
         canc  = true;
-        cstep = canc_t_shift();
+        cstep = canc_t;
         ffe   = true;
         fstep = super.anneal;
         dfe   = true;
         break;
       case kPhaseDtrk:
         canc  = true;
-        cstep = canc_d_shift();
+        cstep = canc_d;
         ffe   = true;
         break;
       default:
@@ -84,17 +102,17 @@ Adapt Model::State::super_controls() const {
     switch (mode) {
       case kModeQuiet:
         canc         = true;
-        cstep        = canc_q_shift();
+        cstep        = canc_q;
         break;
       case kModeTrain:
         canc  = true;
-        cstep = canc_t_shift();
+        cstep = canc_t;
         ffe   = true;
         dfe   = true;
         break;
       case kModeData:
         canc  = true;
-        cstep = canc_d_shift();
+        cstep = canc_d;
         ffe   = true;
         break;
       default:
@@ -102,15 +120,15 @@ Adapt Model::State::super_controls() const {
     }
   }
 
-  a.echo_en    = canc && echo_adapt_en();
-  a.next_en    = canc && next_adapt_en();
-  a.canc_shift = cstep + log2_period(strobe_period(rate));
-  a.ffe_en     = ffe && ffe_adapt_en();
+  a.echo_en    = canc && echo_on;
+  a.next_en    = canc && next_on;
+  a.canc_shift = cstep + rate_shift;
+  a.ffe_en     = ffe && ffe_on;
   a.ffe_shift  = fstep;
   a.ffe_init   = super.ffe_init_q;
-  a.dfe_en     = dfe_adapt_en();
-  a.dfe_upd    = dfe && dfe_adapt_en() && !super.dfe_drop;
-  a.dfe_shift  = dfe_shift();
+  a.dfe_en     = dfe_on;
+  a.dfe_upd    = dfe && dfe_on && !super.dfe_drop;
+  a.dfe_shift  = dfe_step;
   a.dfe_init   = super.dfe_init_q;
 
   // recovery overrides on top of the schedule
@@ -124,8 +142,8 @@ Adapt Model::State::super_controls() const {
     a.ffe_en   = false;
     a.dfe_upd  = false;
   } else if (recov.state == kRecReadapt) {
-    a.canc_shift = canc_t_shift() + log2_period(strobe_period(rate));
-    a.ffe_shift  = ffe_start();
+    a.canc_shift = canc_t + rate_shift;
+    a.ffe_shift  = ffe_first;
   }
   return a;
 }
@@ -190,7 +208,8 @@ void Model::State::super_begin(const PortsIn& in) {
   s.trigger = counting && below && s.dwell + 1 >= (export_dwell & 0xFFFF);
   if (strobe) s.dwell = (counting && below && !s.trigger) ? s.dwell + 1 : 0;
 
-  s.adapt = super_controls();
+  s.adapt    = super_controls();
+  s.ctl_prev = ctl_regs();
 
   // tap value in the cycle before its word first appears
   if (s.starting) {

@@ -121,7 +121,9 @@ void CkptUnit::reset() {
   bank_[0] = bank_[1] = kBankEmpty;
   prev_mode_ = 0;
   evt_q_ = 0;
-  apb_seen_[0] = apb_seen_[1] = false;
+  req_q_ = CbusReq();
+  req_apb_q_ = false;
+  apb_seen_[0] = apb_seen_[1] = apb_seen_[2] = false;
   snap_run_ = false;
   snap_bank_ = 0;
   snap_next_ = 0;
@@ -153,7 +155,7 @@ uint64_t CkptUnit::inject(uint64_t code, const CkptInject& inject, int word) {
 
 bool CkptUnit::snap_completes_now() const {
   return snap_run_ && snap_next_ == words_ && !snap_flight_.empty()
-         && snap_flight_.back().word == words_ - 1 && snap_flight_.back().issued == now_ - 3;
+         && snap_flight_.back().word == words_ - 1 && snap_flight_.back().issued == now_ - 4;
 }
 
 int CkptUnit::find(const int bank[2], int state) {
@@ -165,14 +167,22 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   CkptOut& out = s.out;
   if (!in.rst_n) return s;
 
+  // Bus request and events leave from registers, one cycle after the grant
+  // and after the cycle that raises them. The grant of this cycle and the
+  // events raised in it are formed in grant and raised.
   out.bank[0] = bank_[0];
   out.bank[1] = bank_[1];
   out.snap_busy = snap_run_;
   out.rb_busy = rb_run_;
+  out.req = req_q_;
+  out.req_apb = req_apb_q_;
+  out.evt = evt_q_;
   out.stat = evt_q_;
-  out.apb_rsp_due = apb_seen_[1];
-  if (apb_seen_[1]) out.apb_rsp = combine(in);
-  if (rb_empty_due_) out.evt |= kEvtRbEmpty;
+  out.apb_rsp_due = apb_seen_[2];
+  if (apb_seen_[2]) out.apb_rsp = combine(in);
+  CbusReq& grant = s.grant;
+  uint8_t& raised = s.raised;
+  if (rb_empty_due_) raised |= kEvtRbEmpty;
 
   // bank commands in their order
   int* bank = s.bank;
@@ -191,27 +201,27 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
 
   // APB window first
   const bool apb = in.apb.valid;
-  if (apb) out.req = in.apb;
+  if (apb) grant = in.apb;
 
   // running rollback; an rb_stop or flush wins over the word and over rb_done
   bool rb_req = false;
   s.rb_end = rb_run_ && ((cmd & kCmdRbStop) || in.flush);
   if (rb_run_ && !s.rb_end) {
     if (rb_done_at_ == now_) {
-      out.evt |= kEvtRbDone;
+      raised |= kEvtRbDone;
     } else if (rb_next_ < words_ && now_ >= rb_start_ + 3 && !apb) {
       const SecdedResult r = secded_decode(ram_[rb_bank_][rb_next_]);
       if (r.outcome == Secded::kUncorrectable) {
-        out.evt |= kEvtRbUncorrectable;
+        raised |= kEvtRbUncorrectable;
         s.rb_fail = true;
       } else {
-        out.req.valid = true;
-        out.req.write = true;
-        out.req.addr = ckpt_word_addr(ap_, rb_next_);
-        out.req.wdata = r.data;
+        grant.valid = true;
+        grant.write = true;
+        grant.addr = ckpt_word_addr(ap_, rb_next_);
+        grant.wdata = r.data;
         rb_req = true;
         s.rb_write = true;
-        if (r.outcome == Secded::kCorrected) out.evt |= kEvtRbCorrected;
+        if (r.outcome == Secded::kCorrected) raised |= kEvtRbCorrected;
       }
     }
   }
@@ -232,7 +242,7 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
     const int target = valid >= 0 ? 1 - valid : std::max(find(bank, kBankPending), 0);
     bank[target] = kBankEmpty;
     if (abandon) {
-      out.evt |= kEvtSnapAbandon;
+      raised |= kEvtSnapAbandon;
     } else {
       s.snap_begin = true;
       s.snap_begin_bank = target;
@@ -243,19 +253,19 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   if (snap_run_) {
     if (abandon) {
       s.snap_abandon = true;
-      out.evt |= kEvtSnapAbandon;
+      raised |= kEvtSnapAbandon;
       bank[snap_bank_] = kBankEmpty;
     } else {
       if (snap_next_ < words_ && !apb && !rb_req) {
-        out.req.valid = true;
-        out.req.write = false;
-        out.req.addr = ckpt_word_addr(ap_, snap_next_);
-        out.req.wdata = 0;
+        grant.valid = true;
+        grant.write = false;
+        grant.addr = ckpt_word_addr(ap_, snap_next_);
+        grant.wdata = 0;
         s.snap_read = true;
       }
       if (snap_completes_now()) {
         s.snap_done = true;
-        out.evt |= kEvtSnapDone;
+        raised |= kEvtSnapDone;
         bank[snap_bank_] = kBankPending;
       }
     }
@@ -279,13 +289,13 @@ void CkptUnit::clock(const CkptIn& in) {
       snap_run_ = false;
       snap_flight_.clear();
     } else {
-      while (!snap_flight_.empty() && snap_flight_.front().issued <= now_ - 3) {
+      while (!snap_flight_.empty() && snap_flight_.front().issued <= now_ - 4) {
         const Flight& f = snap_flight_.front();
         ram_[snap_bank_][f.word] = inject(f.code, in.inject, f.word);
         snap_flight_.pop_front();
       }
       for (Flight& f : snap_flight_)
-        if (f.issued == now_ - 2) f.code = secded_encode(combine(in).rdata);
+        if (f.issued == now_ - 3) f.code = secded_encode(combine(in).rdata);
       if (s.snap_read) snap_flight_.push_back({snap_next_++, now_, 0});
       if (s.snap_done) snap_run_ = false;
     }
@@ -317,9 +327,12 @@ void CkptUnit::clock(const CkptIn& in) {
   bank_[0] = s.bank[0];
   bank_[1] = s.bank[1];
   prev_mode_ = in.mode;
+  apb_seen_[2] = apb_seen_[1];
   apb_seen_[1] = apb_seen_[0];
   apb_seen_[0] = in.apb.valid;
-  evt_q_ = s.out.evt;
+  req_q_ = s.grant;
+  req_apb_q_ = in.apb.valid;
+  evt_q_ = s.raised;
   ++now_;
 }
 

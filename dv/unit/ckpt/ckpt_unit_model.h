@@ -80,10 +80,11 @@ struct CkptIn {
 };
 
 struct CkptOut {
-  CbusReq req;
+  CbusReq req;                   // on the bus, granted in the cycle before
+  bool    req_apb = false;       // that grant went to the APB window
   CbusRsp apb_rsp;
-  bool    apb_rsp_due = false;   // an APB request was issued two cycles ago
-  uint8_t evt = 0;
+  bool    apb_rsp_due = false;   // an APB request was granted three cycles ago
+  uint8_t evt = 0;               // raised in the cycle before
   uint8_t stat = 0;
   int     bank[2] = {kBankEmpty, kBankEmpty};
   bool    snap_busy = false;
@@ -124,6 +125,8 @@ class CkptUnit {
 
   struct Step {
     CkptOut out;
+    CbusReq grant;                                // on the bus in the next cycle
+    uint8_t raised = 0;                           // reported in the next cycle
     int     bank[2] = {kBankEmpty, kBankEmpty};   // states at the end of the cycle
     bool    snap_abandon = false;
     bool    snap_read = false;
@@ -150,7 +153,9 @@ class CkptUnit {
   int     bank_[2] = {kBankEmpty, kBankEmpty};
   int     prev_mode_ = 0;                  // ctrl_i.mode of the previous cycle
   uint8_t evt_q_ = 0;
-  bool    apb_seen_[2] = {false, false};   // [0] one cycle ago, [1] two
+  CbusReq req_q_;                          // granted request, on the bus next cycle
+  bool    req_apb_q_ = false;
+  bool    apb_seen_[3] = {false, false, false};   // grants one, two and three cycles ago
 
   bool               snap_run_ = false;
   int                snap_bank_ = 0;
