@@ -601,7 +601,8 @@ TB_TEST(rate_change_linked) {
   const uint32_t ckpt = b.read(reg::kCkptStatus);
   const uint32_t status = b.read(reg::kRecStatus);
   b.figure("full_retrain_after_rate_strobe", static_cast<double>(log.full_retrain - log.rate_taken), "cycles");
-  b.check(log.full_retrain == log.rate_taken + 2, "full_retrain_o rose at cycle " + std::to_string(log.full_retrain) +
+  // flush in the cycle after that strobe, full_retrain_o rises at the end of the next one
+  b.check(log.full_retrain == log.rate_taken + 3, "full_retrain_o rose at cycle " + std::to_string(log.full_retrain) +
                                                       ", the strobe that took the new rate was cycle " + std::to_string(log.rate_taken));
   b.check(log.flush_dac_valid == 0, "dac_valid_o high in the flush cycle");
   b.check(ckpt == 0, "CKPT_STATUS " + hex(ckpt) + " after the flush, both banks should be EMPTY");

@@ -425,7 +425,7 @@ static void paths_run(Bench& b, int rate) {
   r.expect_path({reg::kStateWatch, reg::kStateFrReq, reg::kStateFull}, "divergence with the episode flag set");
   const uint64_t timeout = r.strobe_after(request, c.ack_timeout) + 1;
   r.expect_edge(r.req_fall, 3, timeout, "fr_req_o fall on the acknowledge time-out");
-  r.expect_edge(r.full_rise, 1, timeout, "full_retrain_o rise on FULL");
+  r.expect_edge(r.full_rise, 1, timeout + 1, "full_retrain_o rise on FULL");
   b.check(r.valid_bank(), "VALID bank lost outside IDLE");
   r.expect_irq(reg::kIrqFullRetrain, "FULL");
   r.expect_counts("acknowledge time-out");
@@ -595,7 +595,8 @@ static void ack_run(Bench& b, int rate) {
   r.expect_path({reg::kStateFrReq, reg::kStateReadapt, reg::kStateWatch}, "acknowledged request");
   expect_ignored("acknowledge in READAPT");
 
-  // no acknowledge: FULL after ACK_TIMEOUT strobes, request and full retrain in one cycle
+  // no acknowledge: FULL after ACK_TIMEOUT strobes, the request falls and
+  // full_retrain_o rises one cycle later
   r.mark();
   const uint64_t from = r.ceiling_low();
   r.wait_state(reg::kStateFrReq, c.div_count + 64, "divergence without acknowledge");
@@ -606,7 +607,7 @@ static void ack_run(Bench& b, int rate) {
   r.expect_path({reg::kStateWatch, reg::kStateFrReq, reg::kStateFull}, "missing acknowledge");
   const uint64_t timeout = r.strobe_after(request, c.ack_timeout) + 1;
   r.expect_edge(r.req_fall, 2, timeout, "fr_req_o fall on the time-out");
-  r.expect_edge(r.full_rise, 1, timeout, "full_retrain_o rise on the time-out");
+  r.expect_edge(r.full_rise, 1, timeout + 1, "full_retrain_o rise on the time-out");
   r.expect_counts("missing acknowledge");
 
   // acknowledge in FULL

@@ -363,21 +363,23 @@ TB_TEST(regs_new_ap) { regs_new(b); }
 // ============================================================================
 
 // One strobe per clock. COEF_ADDR, COEF_WDATA and COMMIT take two clocks
-// each, so the commit access is five clocks after the first setup, the commit
-// strobe the next clock and the write lands at the end of the clock after.
+// each, so the commit access is five clocks after the first setup and the
+// commit strobe s the next clock. The request is raised in s + 1, is on the
+// bus in s + 2 and lands at the end of s + 3. A read command set up in r
+// reads the word in r + 3, read_delay - 1 clocks after the landing cycle.
 static void collide(Bench& b, uint64_t first_cycle, uint32_t word, int block_taps, int32_t value,
                     int read_delay, const std::string& what) {
-  const uint64_t land = b.cycle + 7;
+  const uint64_t land = b.cycle + 9;
   const int block = static_cast<int>((land - first_cycle) % 8);
   if (block_taps > 0) word += static_cast<uint32_t>(block * block_taps + static_cast<int>(b.rng() % block_taps));
 
   b.write(reg::kCoefAddr, word);
   b.write(reg::kCoefWdata, static_cast<uint32_t>(value));
   b.write(reg::kCommit, 1);
-  b.check(b.cycle == land - 1, what + ": APB timing differs from the plan");
+  b.check(b.cycle == land - 3, what + ": APB timing differs from the plan");
 
   // a read sampled in a later update cycle of the same word returns the written value
-  if (read_delay > 2) b.run(read_delay - 2);
+  if (read_delay > 1) b.run(read_delay - 1);
   b.write(reg::kCoefCmd, 1);
   const uint32_t seen = b.read(reg::kCoefRdata);
   if (seen != static_cast<uint32_t>(value))

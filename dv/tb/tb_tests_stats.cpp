@@ -82,7 +82,8 @@ class LoopReference {
     return std::prev(it)->second;
   }
 
-  // loop state read over the window, the bus read samples the cycle after the COEF_CMD access
+  // loop state read over the window; a read command taken in its setup cycle
+  // r reads the word as it stands in r + 3, two cycles after its first access cycle
   int64_t read_state(uint32_t word) {
     const uint32_t value = b_.coef_read(word);
     return (word & 0x3FF) == 0x240 ? static_cast<int64_t>(value & 0xFFFFFF) : sign24(value);
@@ -187,16 +188,16 @@ class LoopReference {
     State seen;
     for (int p = 0; p < kPairs; ++p) {
       seen.ga[p] = read_state(reg::agc_word(p));
-      const State e1 = replay(cmd_cycle_);
+      const State e1 = replay(cmd_cycle_ + 1);
       seen.da[p] = read_state(reg::dc_word(p));
-      const State e2 = replay(cmd_cycle_);
+      const State e2 = replay(cmd_cycle_ + 1);
       seen.ba[p] = read_state(reg::blw_word(p));
-      const State e3 = replay(cmd_cycle_);
+      const State e3 = replay(cmd_cycle_ + 1);
       auto compare = [&](const char* name, int64_t expect, int64_t got) {
         if (expect == got) return;
         char text[200];
         std::snprintf(text, sizeof text, "%s: pair %d %s read %lld, reference %lld (bus read in cycle %llu)", when.c_str(), p, name,
-                      static_cast<long long>(got), static_cast<long long>(expect), static_cast<unsigned long long>(cmd_cycle_));
+                      static_cast<long long>(got), static_cast<long long>(expect), static_cast<unsigned long long>(cmd_cycle_ + 1));
         b_.fail(text);
       };
       compare("GA", e1.ga[p], seen.ga[p]);
@@ -335,10 +336,10 @@ static void loops_run(Bench& b, bool noisy) {
   // DATA: gain back to 1.0, a target at the mean level and a slow AGC, since
   // the target is common to pairs whose levels differ by a few percent
   ref.write_live(reg::kCtrl, reg::kCtrlDc | reg::kCtrlBlw);
-  // the write lands at the end of the cycle after the commit strobe, and the gain is read in c + 1
+  // the write lands at the end of s + 3 after the commit strobe s, and the gain is read in c + 1
   for (int p = 0; p < kPairs; ++p) {
     b.coef_write(reg::agc_word(p), 0x100000);
-    ref.overwrite(ref.commit_strobe() + 1, p, 0, 0x100000);
+    ref.overwrite(ref.commit_strobe() + 3, p, 0, 0x100000);
   }
   ref.set_steps((step & ~0xFu) | 12u);
   enter_data(b, c, true);
