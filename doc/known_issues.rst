@@ -163,9 +163,14 @@ weaknesses found by probes and by reasoning.
        the recovery tests program shorter windows and most of them do not
        run with the reset values.
    * - Rollback without a valid bank at the top level
-     - A divergence with no VALID bank goes to FR_REQ without a rollback, so
-       the ``rb_empty`` path of ``dk_ckpt`` is reached only by its unit
-       testbench and by the behavioural store of the ``dk_recov`` bench.
+     - A divergence with no VALID bank goes to FR_REQ without a rollback, and
+       no command, register or injected error can empty a bank that the
+       supervisor has seen VALID before its ``rb_start`` is taken: only
+       ``invalidate`` empties a VALID bank, and it is issued only on the exit
+       to IDLE. The ``rb_empty`` path of ``dk_ckpt`` is therefore reached only
+       by its unit testbench and by the behavioural store of the ``dk_recov``
+       bench. ``recov_rollback_flush`` covers the nearest top-level case, an
+       ``rb_start`` in a flush cycle with a VALID bank.
    * - Unit benches of the recovery supervisor
      - The ``dk_recov`` unit testbench drives a behavioural stand-in for
        ``dk_ckpt`` whose snapshot and rollback lengths are programmable, and a

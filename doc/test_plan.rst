@@ -272,6 +272,39 @@ the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
    * - ``sat_rule_flagged`` (R15)
      - FFE clamps on flagged vectors do not trip ``SAT_LIMIT``, and the same
        clamps on unflagged vectors trip it.
+   * - ``recov_rollback_flush``
+     - A divergence declared at the strobe that samples a new rate, so the
+       ``rb_start`` of the ROLLBACK entry falls in the flush cycle with a
+       VALID bank: no word is written back, ``ROLLBACK`` and ``FULL_RETRAIN``
+       are counted, ``fr_req_o`` stays low, both banks are EMPTY after the
+       flush and ``full_retrain_o`` rises at the end of the second cycle after
+       that strobe. The ``rb_empty`` path itself cannot be reached at the top
+       level (see the known issues).
+   * - ``thp_bus_b1_limit``
+     - Bus writes to precoder tap 1 below, at and beyond the limit, both
+       signs, including words whose upper 16 bits are not a sign extension:
+       the tap reads back limited to 16383 or -16383, each limited write
+       counts once in ``LOAD_ERR_CNT`` and raises ``irq_o`` in the sixth cycle
+       after the commit strobe, and the precoder uses the limited value after
+       the DATA entry, compared every cycle with the model and the reference
+       precoder.
+   * - ``cbus_commit_cycles``
+     - At every rate a committed write of a timing offset changes ``phase_o``
+       in the fourth cycle after the commit strobe (the write lands at the end
+       of the third).
+   * - ``cbus_read_cycles``
+     - A ``COEF_CMD`` read set up in cycle ``r`` reads the AGC gain, which
+       grows by a known step every clock, as it stands in ``r + 3`` and
+       completes after four wait cycles, and a read set up in the commit
+       strobe is taken in the cycle after it.
+   * - ``adapt_ctrl_cycles``
+     - Setting and clearing ``DFE_EN`` with the schedule off changes the soft
+       values at the PCS port from the sixth cycle after the register write,
+       because the controls follow ``ADAPT_CTRL`` two cycles after the write.
+   * - ``status_ready_cycle``
+     - The ``STATUS`` ready bit of a pair whose shadow is changed by a bus write
+       landing in cycle ``L`` reads clear from ``L + 1`` through ``L + 64`` and
+       set from ``L + 65``, at the fastest rate and at 2.5G.
    * - ``super_*`` (unit)
      - Every row of the recovery state table, every exit and its commands,
        the priorities at one strobe, the reference and margin limits, snapshot

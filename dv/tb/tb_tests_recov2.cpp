@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tb_regmap.h"
+#include "tb_super.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -504,6 +505,78 @@ static void paths_run(Bench& b, int rate) {
 TB_TEST(recov_paths_10g) { paths_run(b, k10G); }
 TB_TEST(recov_paths_5g) { paths_run(b, k5G); }
 TB_TEST(recov_paths_2g5) { paths_run(b, k2G5); }
+
+// ============================================================================
+// Rollback command in the flush cycle of a rate change
+// ============================================================================
+
+// A divergence with no VALID bank never enters ROLLBACK (section 15.4), and
+// a VALID bank seen by the supervisor stays VALID until its rb_start is
+// taken, so rb_empty cannot be raised at the top level. The nearest case is
+// the one of section 14.7: the divergence is declared at the strobe D that
+// samples a new rate, so the rb_start of the ROLLBACK entry falls in the
+// flush cycle D + 1 with a VALID bank. It starts nothing and raises nothing.
+// The flush returns the state to IDLE and invalidates both banks. ROLLBACK
+// and FULL_RETRAIN are counted, fr_req_o stays low, full_retrain_o rises at
+// the end of D + 2, and words changed after the snapshot keep their values.
+static void rollback_flush(Bench& b) {
+  Recovery r(b);
+  const RecConfig& c = r.config;
+  const int rate = single_clock_rate();
+  const int new_rate = k2G5;
+  link_up(r, rate);
+  r.write_config();
+  b.write(reg::kIrqStatus, reg::kIrqAll);
+  r.enable();
+  r.wait_valid_bank("promotion before the divergence");
+
+  const std::vector<uint32_t> words = {reg::echo_word(1, 7), reg::ffe_word(2, 20), reg::kIntegWord};
+  std::vector<uint32_t> changed;
+  for (uint32_t w : words) changed.push_back(b.coef_read(w) + 1);
+  for (size_t i = 0; i < words.size(); ++i) b.coef_write(words[i], changed[i]);
+  b.check(r.valid_bank(), "VALID bank lost before the divergence");
+
+  // one strobe per clock, so the count reaches DIV_COUNT in from + DIV_COUNT - 1
+  const uint64_t from = r.ceiling_low();
+  const uint64_t divergence = from + c.div_count - 1;
+  int last_rate = b.rate();
+  const auto base = b.hook;
+  b.hook = [&](Bench& x) {
+    base(x);
+    if (x.cycle == divergence) x.in.rate = static_cast<uint8_t>(new_rate);
+    if (x.rate() != last_rate) {
+      last_rate = x.rate();
+      for (auto& thp : x.tx_thp) thp.clear();
+    }
+  };
+  while (b.cycle < divergence + 16) b.step();
+  b.check(b.rate() == new_rate, "rate change not taken at the divergence strobe");
+  b.check(r.strobe_index(divergence) + 1 < r.strobe_cycles.size() && r.strobe_cycles[r.strobe_index(divergence) + 1] == divergence + 2,
+          "no flush cycle after the divergence strobe");
+
+  b.expect_read(reg::kRecStatus, 0, "REC_STATUS after the flush");
+  b.expect_read(reg::kCkptStatus, 0, "CKPT_STATUS after the flush");
+  b.check(r.req_rise.empty(), "fr_req_o rose");
+  b.check(r.full_rise.size() == 1, "full_retrain_o rose " + std::to_string(r.full_rise.size()) + " times");
+  b.check(r.full_rise[0] == divergence + 3, "full_retrain_o rose in D + " + std::to_string(r.full_rise[0] - divergence) +
+                                                ", expected D + 3");
+  r.rollbacks = 1;
+  r.full = 1;
+  r.expect_counts("rollback command in the flush cycle");
+  for (uint16_t addr : {reg::kEccCorrCnt, reg::kEccUncorrCnt})
+    b.check(read_counter(b, addr) == 0, "ECC counter " + hex(addr) + " counted in a rollback that never started");
+  r.expect_irq(reg::kIrqRollback | reg::kIrqFullRetrain, "rollback command in the flush cycle");
+  for (size_t i = 0; i < words.size(); ++i) {
+    const uint32_t seen = b.coef_read(words[i]);
+    if (seen != changed[i]) b.fail("word " + hex(words[i]) + " reads " + hex(seen) + ", written " + hex(changed[i]) +
+                                   ": a rollback wrote it back");
+  }
+  b.hook = base;
+  b.figure("full_retrain_after_divergence", static_cast<double>(r.full_rise[0] - divergence), "cycles");
+}
+
+TB_TEST(recov_rollback_flush) { rollback_flush(b); }
+TB_TEST(recov_rollback_flush_ap) { rollback_flush(b); }
 
 // ============================================================================
 // One pair's ADC stuck invalid in DATA

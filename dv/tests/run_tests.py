@@ -93,6 +93,14 @@ def test_list(long_run=False):
         add(name + "_ap", build="ap", seed=21, timeout=600)
     add("persistent_fault_latent_ap", build="ap", seed=12, timeout=600)
 
+    # precoder tap 1 limit on the bus, port cycles of the bus, the controls and STATUS
+    for name in ("thp_bus_b1_limit", "cbus_commit_cycles", "cbus_read_cycles", "adapt_ctrl_cycles",
+                 "status_ready_cycle"):
+        add(name, seed=23)
+        add(name + "_ap", build="ap", seed=23)
+    add("recov_rollback_flush", seed=16, timeout=600)
+    add("recov_rollback_flush_ap", build="ap", seed=16, timeout=600)
+
     # adaptation from zero at every length, rate and build
     for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):
         for length in (30, 55, 100):
