@@ -579,6 +579,61 @@ TB_TEST(recov_rollback_flush) { rollback_flush(b); }
 TB_TEST(recov_rollback_flush_ap) { rollback_flush(b); }
 
 // ============================================================================
+// Rollback write cycles at the ports
+// ============================================================================
+
+// The timing offsets OF[0] and OF[3] are moved by one phase code after the
+// promotion, and the divergence is declared at strobe D (one strobe per
+// clock). The rb_start goes out in t = D + 1, the write of word k is granted
+// in t + 3 + k with no window traffic, is on the bus in t + 4 + k and lands
+// at the end of t + 5 + k, so phase_o of the pair shows the restored offset
+// from t + 6 + k. OF[p] is the last word of pair p in section 14.2.
+static void rollback_cycles(Bench& b) {
+  Recovery r(b);
+  const RecConfig& c = r.config;
+  link_up(r, single_clock_rate());
+  r.write_config();
+  r.enable();
+  r.wait_valid_bank("promotion before the divergence");
+
+  const int per_pair = (kApBuild ? 128 : 256) + 3 * (kApBuild ? 32 : 64) + 28;
+  const int pairs[2] = {0, 3};
+  uint16_t restored[2];
+  uint64_t changed[2] = {0, 0};
+  for (int i = 0; i < 2; ++i) {
+    const uint32_t offset = b.coef_read(reg::offset_word(pairs[i]));
+    b.coef_write(reg::offset_word(pairs[i]), offset + 4096u);
+    restored[i] = static_cast<uint16_t>(((offset + static_cast<uint32_t>(b.coef_read(reg::kPhaseWord))) >> 12) & 0x3FF);
+  }
+  b.run(8);
+  for (int i = 0; i < 2; ++i) b.check(b.out.phase[pairs[i]] != restored[i], "phase_o did not move with the offset");
+
+  const uint64_t from = r.ceiling_low();
+  const uint64_t start = from + c.div_count;
+  const auto base = b.hook;
+  b.hook = [&](Bench& x) {
+    base(x);
+    for (int i = 0; i < 2; ++i)
+      if (changed[i] == 0 && x.cycle > start && x.out.phase[pairs[i]] == restored[i]) changed[i] = x.cycle;
+  };
+  r.wait_state(reg::kStateRollback, c.div_count + 64, "divergence with a VALID bank");
+  r.ceiling_restore();
+  r.wait_state(reg::kStateVerify, snapshot_words() + 64, "rollback");
+  for (int i = 0; i < 2; ++i) {
+    const uint64_t expect = start + 6 + static_cast<uint64_t>(pairs[i] * per_pair + per_pair - 1);
+    const std::string what = "OF[" + std::to_string(pairs[i]) + "]";
+    b.check(changed[i] != 0, what + " never restored on phase_o");
+    b.check(changed[i] == expect, what + " restored on phase_o in t + " + std::to_string(changed[i] - start) + ", expected t + " +
+                                      std::to_string(expect - start));
+  }
+  b.figure("restored_offset_after_rb_start", static_cast<double>(changed[0] - start) - (per_pair - 1), "cycles");
+  b.hook = base;
+}
+
+TB_TEST(recov_rollback_cycles) { rollback_cycles(b); }
+TB_TEST(recov_rollback_cycles_ap) { rollback_cycles(b); }
+
+// ============================================================================
 // One pair's ADC stuck invalid in DATA
 // ============================================================================
 

@@ -98,8 +98,9 @@ def test_list(long_run=False):
                  "status_ready_cycle"):
         add(name, seed=23)
         add(name + "_ap", build="ap", seed=23)
-    add("recov_rollback_flush", seed=16, timeout=600)
-    add("recov_rollback_flush_ap", build="ap", seed=16, timeout=600)
+    for name in ("recov_rollback_flush", "recov_rollback_cycles"):
+        add(name, seed=16, timeout=600)
+        add(name + "_ap", build="ap", seed=16, timeout=600)
 
     # adaptation from zero at every length, rate and build
     for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):

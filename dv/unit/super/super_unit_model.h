@@ -130,7 +130,7 @@ class SuperModelT {
     fault_ = fault;
   }
 
-  // outputs of the cycle, full_retrain_set_o from the decision the inputs lead to
+  // outputs of the cycle, full_retrain_set_o from the decision of the cycle before
   SuperOut outputs(const SuperIn& in) const {
     SuperOut out;
     if (!in.rst_n) return out;
@@ -143,9 +143,7 @@ class SuperModelT {
     out.episode = x_;
     out.ref_valid = ref_valid_;
     for (int p = 0; p < kPairs; ++p) out.mse_ref[p] = ref_valid_ ? ref_[p] : 0;
-    SuperModelT next = *this;
-    next.clock(in);
-    out.full_set = next.full_set_;
+    out.full_set = full_set_;
     return out;
   }
 
