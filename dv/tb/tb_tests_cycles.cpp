@@ -209,13 +209,12 @@ static void cbus_read_cycles(Bench& b) {
     b.write(reg::kCoefAddr, reg::agc_word(p));
     b.write(reg::kCoefWdata, static_cast<uint32_t>(start));
     b.write(reg::kCommit, 1);
-    const uint64_t completed = b.cycle - 1;
-    const int lead = trial % 6;
-    if (lead > 0) b.run(static_cast<uint64_t>(lead - 1));
+    const uint64_t s = b.cycle;
+    b.check(b.out.tx_ready, "COMMIT access not in a strobe cycle at one strobe per clock");
 
-    // setup in the pending window (lead 0) or after it
+    // setup in the commit strobe, inside the pending window, or after it
+    b.run(static_cast<uint64_t>(trial % 6));
     const uint64_t setup = b.cycle;
-    const uint64_t s = completed + 1;
     const ApbResult r = b.apb(true, reg::kCoefCmd, 1);
     const uint64_t taken = setup <= s ? s + 1 : setup;
     const int waits = static_cast<int>(taken - setup) + 4;
