@@ -173,7 +173,8 @@ static void cbus_commit_cycles(Bench& b) {
       }
       const std::string what = std::string(rate_name(rate)) + " trial " + std::to_string(trial);
       b.check(changed != 0, what + ": phase_o[" + std::to_string(p) + "] never changed after the commit");
-      b.figure(std::string("phase_change_after_commit_strobe_") + rate_name(rate), static_cast<double>(changed - s), "cycles");
+      if (trial == 0)
+        b.figure(std::string("phase_change_after_commit_strobe_") + rate_name(rate), static_cast<double>(changed - s), "cycles");
       b.check(changed == s + 4, what + ": phase_o changed in cycle s + " + std::to_string(changed - s) + ", expected s + 4");
       b.check(b.out.phase[p] == code, what + ": phase_o " + std::to_string(b.out.phase[p]) + ", expected " + std::to_string(code));
     }

@@ -543,12 +543,13 @@ static void rollback_flush(Bench& b) {
   const auto base = b.hook;
   b.hook = [&](Bench& x) {
     base(x);
-    if (x.cycle == divergence) x.in.rate = static_cast<uint8_t>(new_rate);
     if (x.rate() != last_rate) {
       last_rate = x.rate();
       for (auto& thp : x.tx_thp) thp.clear();
     }
   };
+  while (b.cycle < divergence) b.step();
+  b.set_rate(new_rate);
   while (b.cycle < divergence + 16) b.step();
   b.check(b.rate() == new_rate, "rate change not taken at the divergence strobe");
   b.check(r.strobe_index(divergence) + 1 < r.strobe_cycles.size() && r.strobe_cycles[r.strobe_index(divergence) + 1] == divergence + 2,

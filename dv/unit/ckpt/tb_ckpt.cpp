@@ -361,6 +361,8 @@ class DesignPort {
     fault_ = fault ? std::atoi(fault) : 0;
   }
 
+  // The bus request and the events leave one cycle after their cause, so a
+  // fault keyed to the cause looks at the inputs of the cycle before.
   CkptOut drive(const CkptIn& in) {
     CkptOut out = model_.outputs(in);
     switch (fault_) {
@@ -368,13 +370,13 @@ class DesignPort {
         if ((out.evt & kEvtRbCorrected) && out.req.write) out.req.wdata ^= 1;
         break;
       case 2:   // APB write does not abandon
-        if (in.apb.valid && in.apb.write && (out.evt & kEvtSnapAbandon)) out.evt &= uint8_t(~kEvtSnapAbandon);
+        if (prev_.apb.valid && prev_.apb.write && (out.evt & kEvtSnapAbandon)) out.evt &= uint8_t(~kEvtSnapAbandon);
         break;
-      case 3:   // statistics copy not delayed
-        out.stat = out.evt;
+      case 3:   // statistics copy one cycle late
+        out.stat = stat_late_;
         break;
       case 4:   // snapshot read taken from the wrong word
-        if (out.req.valid && !out.req.write && !in.apb.valid && model_.snap_issued() == 7) out.req.addr ^= 1;
+        if (out.req.valid && !out.req.write && !out.req_apb && model_.snap_issued() == 7) out.req.addr ^= 1;
         break;
       case 5:   // APB read data lost
         if (out.apb_rsp_due) out.apb_rsp.rdata = 0;
@@ -390,7 +392,7 @@ class DesignPort {
           }
         break;
       case 8:   // snap_start with rb_start and no VALID bank does not report snap_abandon
-        if ((in.cmd & kCmdSnapStart) && (in.cmd & kCmdRbStart) && !model_.snap_busy())
+        if ((prev_.cmd & kCmdSnapStart) && (prev_.cmd & kCmdRbStart) && !prev_snap_busy_)
           out.evt &= uint8_t(~kEvtSnapAbandon);
         break;
       case 9:   // promote in the completion cycle acts on the new PENDING bank
@@ -408,6 +410,9 @@ class DesignPort {
   void edge(const CkptIn& in) {
     const bool complete = model_.snap_completes_now() && in.rst_n && (in.cmd & kCmdPromote);
     promoted_ = complete ? model_.snap_bank() : -1;
+    stat_late_ = model_.outputs(in).stat;
+    prev_ = in;
+    prev_snap_busy_ = model_.snap_busy();
     model_.clock(in);
     if (promoted_ >= 0 && model_.bank(promoted_) != kBankPending) promoted_ = -1;
   }
@@ -418,6 +423,9 @@ class DesignPort {
   CkptUnit model_;
   int      fault_ = 0;
   int      promoted_ = -1;
+  CkptIn   prev_;
+  bool     prev_snap_busy_ = false;
+  uint8_t  stat_late_ = 0;
 };
 
 #endif
@@ -586,6 +594,8 @@ class Bench {
   int64_t     limit_;
   int64_t     cycles_ = 0;
   int         apb_gap_ = 0;
+  bool        apb_granted_ = false;   // the APB window was granted in the cycle before
+  bool        rb_frozen_ = false;
   int         last_mode_ = kModeOff;
   int64_t     trace_from_ = std::getenv("CKPT_TRACE") ? std::atoll(std::getenv("CKPT_TRACE")) : -1;
   int64_t     trace_to_ = std::getenv("CKPT_TRACE") ? trace_from_ + 40 : -2;
@@ -639,21 +649,28 @@ void Bench::step() {
   if (rst_n) {
     for (int i = 0; i < 6; ++i)
       if (dut.evt & (1 << i)) ++evt_count[i];
-    if (dut.req.valid && dut.req.write && !in.apb.valid) {
+    if (dut.req.valid && dut.req.write && !apb_granted_) {
       ++rb_writes;
       rb_log.emplace_back(dut.req.addr, dut.req.wdata);
     }
   }
   last_dut = dut;
 
-  const bool frozen = hold_adapt || (freeze_in_rollback && (model.rb_busy() || (cmd & kCmdRbStart)));
-  holders.clock(dut.req, rst_n && dut.req.valid && !in.apb.valid, rng, frozen ? 0.0 : adapt_rate);
+  // The request on the bus was granted in the cycle before, and the last
+  // rollback write lands in the cycle after rb_done, which stays frozen too.
+  const bool rb_now = model.rb_busy() || (cmd & kCmdRbStart);
+  const bool frozen = hold_adapt || (freeze_in_rollback && (rb_now || rb_frozen_));
+  holders.clock(dut.req, rst_n && dut.req.valid && !apb_granted_, rng, frozen ? 0.0 : adapt_rate);
   if (!rst_n) holders.clear_pipe();
+  apb_granted_ = rst_n && in.apb.valid;
+  rb_frozen_ = rb_now;
 
   const bool snap_was = model.snap_busy();
   const bool rb_was = model.rb_busy();
   model.clock(in);
-  if (snap_was && !model.snap_busy() && (exp.evt & kEvtSnapDone)) bank_sample[model.snap_bank()] = holders.snap_sample;
+  // completion: the bank is PENDING at the end of it, snap_done is reported after it
+  if (snap_was && !model.snap_busy() && model.bank(model.snap_bank()) == kBankPending)
+    bank_sample[model.snap_bank()] = holders.snap_sample;
   if (!snap_was && model.snap_busy()) holders.snap_sample.clear();
   if (!rb_was && model.rb_busy()) {
     rb_writes = 0;
@@ -820,10 +837,10 @@ void case_abandon_causes(Bench& b) {
   start(b, fast);
   b.apb = Apb::kNone;
   for (int cause = 0; cause < 6; ++cause)
-    for (int when = 0; when < 6; ++when) {
+    for (int when = 0; when < 7; ++when) {
       b.until([&] { return !b.gen.flush; }, 16);
       b.issue(kCmdSnapStart);
-      // when: 0 first running cycle, 1 random, 2..5 the last read cycle L and L + 1 .. L + 3,
+      // when: 0 first running cycle, 1 random, 2..6 the last read cycle L and L + 1 .. L + 4,
       // the completion cycle; a flush or mode change takes one set-up cycle before it
       const int lead = cause >= 4 ? 1 : 0;
       if (when == 1) b.run(b.uniform(1, kWords));
@@ -836,7 +853,7 @@ void case_abandon_causes(Bench& b) {
           b.run(setup);
         }
       }
-      if (when == 5) b.expect(b.model.snap_completes_now() || lead, "completion cycle not reached");
+      if (when == 6) b.expect(b.model.snap_completes_now() || lead, "completion cycle not reached");
       const int64_t abandons = b.events(kEvtSnapAbandon);
       const int64_t dones = b.events(kEvtSnapDone);
       switch (cause) {
@@ -865,11 +882,12 @@ void case_abandon_causes(Bench& b) {
           b.step();
           break;
       }
+      // the abandon is reported in the cycle after it
       b.until([&] { return !b.model.snap_busy() && !b.model.rb_busy() && !b.gen.flush; }, 20000);
+      b.run(b.uniform(2, 6));
       b.expect(b.events(kEvtSnapAbandon) == abandons + 1, "cause " + std::to_string(cause) + " when " + std::to_string(when)
                                                    + ": no snap_abandon");
       b.expect(b.events(kEvtSnapDone) == dones, "cause " + std::to_string(cause) + ": snap_done after the abandon");
-      b.run(b.uniform(2, 6));
       if (cause == 4) b.set_rate(fast);
     }
   b.run(8);
@@ -1203,6 +1221,7 @@ void case_start_coincident(Bench& b) {
     }
     const int64_t abandons = b.events(kEvtSnapAbandon);
     b.issue(kCmdSnapStart);
+    b.step();
     b.expect(b.events(kEvtSnapAbandon) == abandons + (round < 3 ? 1 : 0), "coinciding start");
     b.until([&] { return !b.model.snap_busy(); });
     b.set_rate(fast);
@@ -1228,7 +1247,7 @@ void case_start_coincident(Bench& b) {
   b.step();
   const int64_t empties = b.events(kEvtRbEmpty);
   b.issue(kCmdRbStart);
-  b.run(2);
+  b.run(3);
   b.expect(b.events(kEvtRbEmpty) == empties + 1, "rb_empty in a flush cycle");
 }
 
@@ -1483,20 +1502,23 @@ class Coincide {
     const std::string what = where + " " + state_name(s.bank) + ": " + cmd_name(cmd) + kCause[cause];
     if ((cause == 1) != c.flush || (cause == 3) != c.mode_change) b.fail(what + ": cause not set up");
     const RuleResult r = apply_rules(s, c);
-    const size_t writes = b.rb_log.size();
 
     if (cause == 2) {
       b.force_apb = true;
       b.forced = {true, true, holders_addr_of(b), uint32_t(b.rng())};
     }
+    // events raised in the command cycle are reported in the next one, and
+    // rb_empty, raised in the next one, in the cycle after
     b.issue(cmd);
-    const CkptOut at = b.last_dut;
+    const size_t granted = b.rb_log.size();
     b.step();
     const CkptOut after = b.last_dut;
+    b.step();
+    const CkptOut later = b.last_dut;
     char line[240];
-    if (at.evt != r.evt || bool(after.evt & kEvtRbEmpty) != r.rb_empty) {
+    if (after.evt != r.evt || bool(later.evt & kEvtRbEmpty) != r.rb_empty) {
       std::snprintf(line, sizeof(line), "%s: events expected %02x then rb_empty %d, seen %02x then %02x", what.c_str(),
-                    r.evt, r.rb_empty, at.evt, after.evt);
+                    r.evt, r.rb_empty, after.evt, later.evt);
       b.fail(line);
     }
     if (after.bank[0] != r.next.bank[0] || after.bank[1] != r.next.bank[1] || after.snap_busy != r.next.snap_run
@@ -1510,10 +1532,11 @@ class Coincide {
     if (r.next.rb_run && b.model.rb_bank() != r.next.rb_bank) b.fail(what + ": model rollback bank");
     if (cause == 1) b.set_rate(fast);
 
-    // a stopped rollback writes nothing more
+    // a stopped rollback writes nothing more; a write granted before the
+    // stop was on the bus in the command cycle
     if (s.rb_run && !r.next.rb_run) {
       b.run(3);
-      if (b.rb_log.size() != writes) b.fail(what + ": rollback writes after its end");
+      if (b.rb_log.size() != granted) b.fail(what + ": rollback writes after its end");
       check_rb_log(s.rb_bank, what);
     }
 
