@@ -143,6 +143,7 @@ void Model::State::reset() {
 
   apb_request    = BusOp();
   apb_raise_next = BusOp();
+  apb_granted    = false;
   bus_now        = BusOp();
   bus_land     = BusOp();
   bus_sampling = BusOp();

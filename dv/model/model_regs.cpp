@@ -144,11 +144,12 @@ void Model::State::bus_request(bool strobe) {
   const CkptOut out = ckpt.outputs(ci);
   bus_now.valid = out.req.valid;
   bus_now.write = out.req.write;
-  bus_now.apb   = out.req_apb;
+  bus_now.apb   = apb_granted;
+  apb_granted   = apb.valid;
   bus_now.addr  = out.req.addr & 0x1FFF;
   bus_now.data  = out.req.wdata;
   recov.ckpt_now = out.evt;
-  ckpt_stat      = out.stat;
+  ckpt_stat      = out.evt;
   ckpt.clock(ci);
 }
 
@@ -476,7 +477,7 @@ void Model::State::count_events() {
   if (events.export_done)  status |= kIrqExportDone;
   if (events.export_abort) status |= kIrqExportAbort;
 
-  // checkpoint store, one cycle after the supervisor saw the event
+  // checkpoint store, reported to the statistics and the supervisor alike
   static const struct { uint8_t event; int counter; uint32_t irq; } kCkptStats[] = {
     {kEvtRbCorrected,     kCntEccCorr,     kIrqEccCorrected},
     {kEvtRbUncorrectable, kCntEccUncorr,   kIrqEccUncorr},

@@ -626,6 +626,7 @@ struct Model::State {
   // this cycle, reads sampled in this cycle and answered in this cycle
   BusOp    apb_request;         // raised by dk_regs in this cycle
   BusOp    apb_raise_next;      // raised in the next cycle
+  bool     apb_granted;         // the bus request of this cycle was the APB window's
   BusOp    bus_now;
   BusOp    bus_land;
   BusOp    bus_sampling;
@@ -634,7 +635,7 @@ struct Model::State {
   // checkpoint store
   CkptUnit ckpt;
   uint32_t ckpt_inject;
-  uint8_t  ckpt_stat;           // dk_ckpt events to the statistics in this cycle
+  uint8_t  ckpt_stat;           // dk_ckpt events to the statistics in this cycle, as to the supervisor
 
   // recovery registers and counters
   uint32_t rec_ceil;

@@ -122,8 +122,6 @@ void CkptUnit::reset() {
   prev_mode_ = 0;
   evt_q_ = 0;
   req_q_ = CbusReq();
-  req_apb_q_ = false;
-  apb_seen_[0] = apb_seen_[1] = apb_seen_[2] = false;
   snap_run_ = false;
   snap_bank_ = 0;
   snap_next_ = 0;
@@ -167,22 +165,11 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   CkptOut& out = s.out;
   if (!in.rst_n) return s;
 
-  // Bus request and events leave from registers, one cycle after the grant
-  // and after the cycle that raises them. The grant of this cycle and the
-  // events raised in it are formed in grant and raised.
   out.bank[0] = bank_[0];
   out.bank[1] = bank_[1];
   out.snap_busy = snap_run_;
   out.rb_busy = rb_run_;
-  out.req = req_q_;
-  out.req_apb = req_apb_q_;
-  out.evt = evt_q_;
-  out.stat = evt_q_;
-  out.apb_rsp_due = apb_seen_[2];
-  if (apb_seen_[2]) out.apb_rsp = combine(in);
-  CbusReq& grant = s.grant;
-  uint8_t& raised = s.raised;
-  if (rb_empty_due_) raised |= kEvtRbEmpty;
+  if (rb_empty_due_) out.evt |= kEvtRbEmpty;
 
   // bank commands in their order
   int* bank = s.bank;
@@ -201,27 +188,27 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
 
   // APB window first
   const bool apb = in.apb.valid;
-  if (apb) grant = in.apb;
+  if (apb) out.req = in.apb;
 
   // running rollback; an rb_stop or flush wins over the word and over rb_done
   bool rb_req = false;
   s.rb_end = rb_run_ && ((cmd & kCmdRbStop) || in.flush);
   if (rb_run_ && !s.rb_end) {
     if (rb_done_at_ == now_) {
-      raised |= kEvtRbDone;
+      out.evt |= kEvtRbDone;
     } else if (rb_next_ < words_ && now_ >= rb_start_ + 3 && !apb) {
       const SecdedResult r = secded_decode(ram_[rb_bank_][rb_next_]);
       if (r.outcome == Secded::kUncorrectable) {
-        raised |= kEvtRbUncorrectable;
+        out.evt |= kEvtRbUncorrectable;
         s.rb_fail = true;
       } else {
-        grant.valid = true;
-        grant.write = true;
-        grant.addr = ckpt_word_addr(ap_, rb_next_);
-        grant.wdata = r.data;
+        out.req.valid = true;
+        out.req.write = true;
+        out.req.addr = ckpt_word_addr(ap_, rb_next_);
+        out.req.wdata = r.data;
         rb_req = true;
         s.rb_write = true;
-        if (r.outcome == Secded::kCorrected) raised |= kEvtRbCorrected;
+        if (r.outcome == Secded::kCorrected) out.evt |= kEvtRbCorrected;
       }
     }
   }
@@ -242,7 +229,7 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
     const int target = valid >= 0 ? 1 - valid : std::max(find(bank, kBankPending), 0);
     bank[target] = kBankEmpty;
     if (abandon) {
-      raised |= kEvtSnapAbandon;
+      out.evt |= kEvtSnapAbandon;
     } else {
       s.snap_begin = true;
       s.snap_begin_bank = target;
@@ -253,19 +240,19 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   if (snap_run_) {
     if (abandon) {
       s.snap_abandon = true;
-      raised |= kEvtSnapAbandon;
+      out.evt |= kEvtSnapAbandon;
       bank[snap_bank_] = kBankEmpty;
     } else {
       if (snap_next_ < words_ && !apb && !rb_req) {
-        grant.valid = true;
-        grant.write = false;
-        grant.addr = ckpt_word_addr(ap_, snap_next_);
-        grant.wdata = 0;
+        out.req.valid = true;
+        out.req.write = false;
+        out.req.addr = ckpt_word_addr(ap_, snap_next_);
+        out.req.wdata = 0;
         s.snap_read = true;
       }
       if (snap_completes_now()) {
         s.snap_done = true;
-        raised |= kEvtSnapDone;
+        out.evt |= kEvtSnapDone;
         bank[snap_bank_] = kBankPending;
       }
     }
@@ -273,7 +260,12 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   return s;
 }
 
-CkptOut CkptUnit::outputs(const CkptIn& in) const { return evaluate(in).out; }
+CkptOut CkptUnit::outputs(const CkptIn& in) const {
+  CkptOut out = evaluate(in).out;
+  out.req = in.rst_n ? req_q_ : CbusReq();
+  out.evt = in.rst_n ? evt_q_ : 0;
+  return out;
+}
 
 void CkptUnit::clock(const CkptIn& in) {
   if (!in.rst_n) {
@@ -327,12 +319,8 @@ void CkptUnit::clock(const CkptIn& in) {
   bank_[0] = s.bank[0];
   bank_[1] = s.bank[1];
   prev_mode_ = in.mode;
-  apb_seen_[2] = apb_seen_[1];
-  apb_seen_[1] = apb_seen_[0];
-  apb_seen_[0] = in.apb.valid;
-  req_q_ = s.grant;
-  req_apb_q_ = in.apb.valid;
-  evt_q_ = s.raised;
+  evt_q_ = s.out.evt;
+  req_q_ = s.out.req;
   ++now_;
 }
 

@@ -79,13 +79,11 @@ struct CkptIn {
   CkptInject inject;
 };
 
+// The bus request and the events leave from registers: req is the grant of
+// the cycle before and evt the events raised in the cycle before.
 struct CkptOut {
-  CbusReq req;                   // on the bus, granted in the cycle before
-  bool    req_apb = false;       // that grant went to the APB window
-  CbusRsp apb_rsp;
-  bool    apb_rsp_due = false;   // an APB request was granted three cycles ago
-  uint8_t evt = 0;               // raised in the cycle before
-  uint8_t stat = 0;
+  CbusReq req;
+  uint8_t evt = 0;
   int     bank[2] = {kBankEmpty, kBankEmpty};
   bool    snap_busy = false;
   bool    rb_busy = false;
@@ -101,6 +99,8 @@ class CkptUnit {
 
   void    reset();
   CkptOut outputs(const CkptIn& in) const;
+  CbusReq grant(const CkptIn& in) const { return evaluate(in).out.req; }
+  uint8_t raised(const CkptIn& in) const { return evaluate(in).out.evt; }
   void    clock(const CkptIn& in);
 
   int64_t now() const { return now_; }
@@ -125,8 +125,6 @@ class CkptUnit {
 
   struct Step {
     CkptOut out;
-    CbusReq grant;                                // on the bus in the next cycle
-    uint8_t raised = 0;                           // reported in the next cycle
     int     bank[2] = {kBankEmpty, kBankEmpty};   // states at the end of the cycle
     bool    snap_abandon = false;
     bool    snap_read = false;
@@ -153,9 +151,7 @@ class CkptUnit {
   int     bank_[2] = {kBankEmpty, kBankEmpty};
   int     prev_mode_ = 0;                  // ctrl_i.mode of the previous cycle
   uint8_t evt_q_ = 0;
-  CbusReq req_q_;                          // granted request, on the bus next cycle
-  bool    req_apb_q_ = false;
-  bool    apb_seen_[3] = {false, false, false};   // grants one, two and three cycles ago
+  CbusReq req_q_;
 
   bool               snap_run_ = false;
   int                snap_bank_ = 0;

@@ -302,8 +302,12 @@ class DesignPort {
     top_->rst_ni = in.rst_n;
     top_->ctrl_i = uint8_t((in.strobe ? 32 : 0) | (in.flush ? 16 : 0) | ((in.rate & 3) << 2) | (in.mode & 3));
     top_->apb_req_i = pack(in.apb);
-    for (int i = 0; i < kCkptHolders; ++i)
-      wide_set(top_->cbus_rsp_i, i * 33, 33, (uint64_t(in.rsp[i].hit) << 32) | in.rsp[i].rdata);
+    CbusRsp any;
+    for (const CbusRsp& rsp : in.rsp) {
+      any.hit = any.hit || rsp.hit;
+      any.rdata |= rsp.rdata;
+    }
+    top_->cbus_rsp_i = (uint64_t(any.hit) << 32) | any.rdata;
     top_->cmd_i = in.cmd;
     const CkptInject& j = in.inject;
     top_->inject_i = (uint32_t(j.en) << 24) | (uint32_t(j.double_bit) << 23) | (uint32_t(j.bit_a & 63) << 17)
@@ -316,11 +320,7 @@ class DesignPort {
     out.req.write = (req >> 45) & 1;
     out.req.addr = uint16_t((req >> 32) & 0x1FFF);
     out.req.wdata = uint32_t(req);
-    const uint64_t rsp = top_->apb_rsp_o;
-    out.apb_rsp.hit = (rsp >> 32) & 1;
-    out.apb_rsp.rdata = uint32_t(rsp);
     out.evt = uint8_t(top_->evt_o);
-    out.stat = uint8_t(top_->stat_o);
     const int status = top_->status_o;
     out.bank[1] = (status >> 4) & 3;
     out.bank[0] = (status >> 2) & 3;
@@ -361,8 +361,6 @@ class DesignPort {
     fault_ = fault ? std::atoi(fault) : 0;
   }
 
-  // The bus request and the events leave one cycle after their cause, so a
-  // fault keyed to the cause looks at the inputs of the cycle before.
   CkptOut drive(const CkptIn& in) {
     CkptOut out = model_.outputs(in);
     switch (fault_) {
@@ -370,30 +368,25 @@ class DesignPort {
         if ((out.evt & kEvtRbCorrected) && out.req.write) out.req.wdata ^= 1;
         break;
       case 2:   // APB write does not abandon
-        if (prev_.apb.valid && prev_.apb.write && (out.evt & kEvtSnapAbandon)) out.evt &= uint8_t(~kEvtSnapAbandon);
+        if (apb_write_q_ && (out.evt & kEvtSnapAbandon)) out.evt &= uint8_t(~kEvtSnapAbandon);
         break;
-      case 3:   // statistics copy one cycle late
-        out.stat = stat_late_;
+      case 3:   // events not registered
+        if (in.rst_n) out.evt = model_.raised(in);
         break;
       case 4:   // snapshot read taken from the wrong word
-        if (out.req.valid && !out.req.write && !out.req_apb && model_.snap_issued() == 7) out.req.addr ^= 1;
+        if (out.req.valid && !out.req.write && !apb_q_ && model_.snap_issued() == 8) out.req.addr ^= 1;
         break;
-      case 5:   // APB read data lost
-        if (out.apb_rsp_due) out.apb_rsp.rdata = 0;
+      case 5:   // bus request not registered
+        if (in.rst_n) out.req = model_.grant(in);
         break;
       case 6:   // rb_empty missing
         out.evt &= uint8_t(~kEvtRbEmpty);
         break;
-      case 7:   // holder answers to the snapshot reach apb_rsp_o
-        if (!out.apb_rsp_due)
-          for (const CbusRsp& rsp : in.rsp) {
-            out.apb_rsp.hit = out.apb_rsp.hit || rsp.hit;
-            out.apb_rsp.rdata |= rsp.rdata;
-          }
+      case 7:   // APB request lost on the bus
+        if (apb_q_) out.req = CbusReq();
         break;
       case 8:   // snap_start with rb_start and no VALID bank does not report snap_abandon
-        if ((prev_.cmd & kCmdSnapStart) && (prev_.cmd & kCmdRbStart) && !prev_snap_busy_)
-          out.evt &= uint8_t(~kEvtSnapAbandon);
+        if (both_start_q_) out.evt &= uint8_t(~kEvtSnapAbandon);
         break;
       case 9:   // promote in the completion cycle acts on the new PENDING bank
         if (promoted_ >= 0) {
@@ -410,9 +403,9 @@ class DesignPort {
   void edge(const CkptIn& in) {
     const bool complete = model_.snap_completes_now() && in.rst_n && (in.cmd & kCmdPromote);
     promoted_ = complete ? model_.snap_bank() : -1;
-    stat_late_ = model_.outputs(in).stat;
-    prev_ = in;
-    prev_snap_busy_ = model_.snap_busy();
+    apb_q_ = in.rst_n && in.apb.valid;
+    apb_write_q_ = apb_q_ && in.apb.write;
+    both_start_q_ = in.rst_n && (in.cmd & kCmdSnapStart) && (in.cmd & kCmdRbStart) && !model_.snap_busy();
     model_.clock(in);
     if (promoted_ >= 0 && model_.bank(promoted_) != kBankPending) promoted_ = -1;
   }
@@ -423,9 +416,9 @@ class DesignPort {
   CkptUnit model_;
   int      fault_ = 0;
   int      promoted_ = -1;
-  CkptIn   prev_;
-  bool     prev_snap_busy_ = false;
-  uint8_t  stat_late_ = 0;
+  bool     apb_q_ = false;         // the bus of this cycle carries an APB request
+  bool     apb_write_q_ = false;
+  bool     both_start_q_ = false;
 };
 
 #endif
@@ -594,8 +587,7 @@ class Bench {
   int64_t     limit_;
   int64_t     cycles_ = 0;
   int         apb_gap_ = 0;
-  bool        apb_granted_ = false;   // the APB window was granted in the cycle before
-  bool        rb_frozen_ = false;
+  bool        apb_q_ = false;   // the bus of this cycle carries an APB request
   int         last_mode_ = kModeOff;
   int64_t     trace_from_ = std::getenv("CKPT_TRACE") ? std::atoll(std::getenv("CKPT_TRACE")) : -1;
   int64_t     trace_to_ = std::getenv("CKPT_TRACE") ? trace_from_ + 40 : -2;
@@ -649,28 +641,23 @@ void Bench::step() {
   if (rst_n) {
     for (int i = 0; i < 6; ++i)
       if (dut.evt & (1 << i)) ++evt_count[i];
-    if (dut.req.valid && dut.req.write && !apb_granted_) {
+    if (dut.req.valid && dut.req.write && !apb_q_) {
       ++rb_writes;
       rb_log.emplace_back(dut.req.addr, dut.req.wdata);
     }
   }
   last_dut = dut;
 
-  // The request on the bus was granted in the cycle before, and the last
-  // rollback write lands in the cycle after rb_done, which stays frozen too.
-  const bool rb_now = model.rb_busy() || (cmd & kCmdRbStart);
-  const bool frozen = hold_adapt || (freeze_in_rollback && (rb_now || rb_frozen_));
-  holders.clock(dut.req, rst_n && dut.req.valid && !apb_granted_, rng, frozen ? 0.0 : adapt_rate);
+  const bool frozen = hold_adapt || (freeze_in_rollback && (model.rb_busy() || (cmd & kCmdRbStart)));
+  holders.clock(dut.req, rst_n && dut.req.valid && !apb_q_, rng, frozen ? 0.0 : adapt_rate);
   if (!rst_n) holders.clear_pipe();
-  apb_granted_ = rst_n && in.apb.valid;
-  rb_frozen_ = rb_now;
 
   const bool snap_was = model.snap_busy();
   const bool rb_was = model.rb_busy();
+  const uint8_t raised = rst_n ? model.raised(in) : 0;
   model.clock(in);
-  // completion: the bank is PENDING at the end of it, snap_done is reported after it
-  if (snap_was && !model.snap_busy() && model.bank(model.snap_bank()) == kBankPending)
-    bank_sample[model.snap_bank()] = holders.snap_sample;
+  apb_q_ = rst_n && in.apb.valid;
+  if (snap_was && !model.snap_busy() && (raised & kEvtSnapDone)) bank_sample[model.snap_bank()] = holders.snap_sample;
   if (!snap_was && model.snap_busy()) holders.snap_sample.clear();
   if (!rb_was && model.rb_busy()) {
     rb_writes = 0;
@@ -707,10 +694,7 @@ void Bench::compare(const CkptOut& exp, const CkptOut& dut) {
     check("cbus_req_o.addr", exp.req.addr, dut.req.addr);
     if (exp.req.write) check("cbus_req_o.wdata", exp.req.wdata, dut.req.wdata);
   }
-  check("apb_rsp_o.hit", exp.apb_rsp.hit, dut.apb_rsp.hit);
-  check("apb_rsp_o.rdata", exp.apb_rsp.rdata, dut.apb_rsp.rdata);
   check("evt_o", exp.evt, dut.evt);
-  check("stat_o", exp.stat, dut.stat);
   check("status_o.bank[0]", exp.bank[0], dut.bank[0]);
   check("status_o.bank[1]", exp.bank[1], dut.bank[1]);
   check("status_o.snap_busy", exp.snap_busy, dut.snap_busy);
@@ -882,7 +866,6 @@ void case_abandon_causes(Bench& b) {
           b.step();
           break;
       }
-      // the abandon is reported in the cycle after it
       b.until([&] { return !b.model.snap_busy() && !b.model.rb_busy() && !b.gen.flush; }, 20000);
       b.run(b.uniform(2, 6));
       b.expect(b.events(kEvtSnapAbandon) == abandons + 1, "cause " + std::to_string(cause) + " when " + std::to_string(when)
@@ -1247,7 +1230,7 @@ void case_start_coincident(Bench& b) {
   b.step();
   const int64_t empties = b.events(kEvtRbEmpty);
   b.issue(kCmdRbStart);
-  b.run(3);
+  b.run(2);
   b.expect(b.events(kEvtRbEmpty) == empties + 1, "rb_empty in a flush cycle");
 }
 
@@ -1507,10 +1490,9 @@ class Coincide {
       b.force_apb = true;
       b.forced = {true, true, holders_addr_of(b), uint32_t(b.rng())};
     }
-    // events raised in the command cycle are reported in the next one, and
-    // rb_empty, raised in the next one, in the cycle after
+    // A write granted in the cycle before still shows on the bus in this one.
     b.issue(cmd);
-    const size_t granted = b.rb_log.size();
+    const size_t writes = b.rb_log.size();
     b.step();
     const CkptOut after = b.last_dut;
     b.step();
@@ -1532,11 +1514,10 @@ class Coincide {
     if (r.next.rb_run && b.model.rb_bank() != r.next.rb_bank) b.fail(what + ": model rollback bank");
     if (cause == 1) b.set_rate(fast);
 
-    // a stopped rollback writes nothing more; a write granted before the
-    // stop was on the bus in the command cycle
+    // a stopped rollback writes nothing more
     if (s.rb_run && !r.next.rb_run) {
       b.run(3);
-      if (b.rb_log.size() != granted) b.fail(what + ": rollback writes after its end");
+      if (b.rb_log.size() != writes) b.fail(what + ": rollback writes after its end");
       check_rb_log(s.rb_bank, what);
     }
 

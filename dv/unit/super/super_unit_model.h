@@ -130,20 +130,23 @@ class SuperModelT {
     fault_ = fault;
   }
 
-  // outputs of the cycle, full_retrain_set_o from the decision of the cycle before
+  // outputs of the cycle: full_retrain_set_o from the decision of the cycle
+  // before, freeze and readapt from the state the inputs lead to
   SuperOut outputs(const SuperIn& in) const {
     SuperOut out;
     if (!in.rst_n) return out;
     out.cmd = cmd_;
     out.fr_req = fr_req_;
-    out.freeze = state_ == kRecRollback;
-    out.readapt = state_ == kRecReadapt;
+    out.full_set = full_set_;
     out.evt = evt_;
     out.state = state_;
     out.episode = x_;
     out.ref_valid = ref_valid_;
     for (int p = 0; p < kPairs; ++p) out.mse_ref[p] = ref_valid_ ? ref_[p] : 0;
-    out.full_set = full_set_;
+    SuperModelT next = *this;
+    next.clock(in);
+    out.freeze = next.state_ == kRecRollback;
+    out.readapt = next.state_ == kRecReadapt;
     return out;
   }
 

@@ -327,8 +327,8 @@ class DesignPort {
     out.cmd = uint8_t(top_->ckpt_cmd_o & 127);
     out.fr_req = top_->fr_req_o;
     out.full_set = top_->full_retrain_set_o;
-    out.freeze = top_->freeze_o;
-    out.readapt = top_->readapt_o;
+    out.freeze = top_->freeze_next_o;
+    out.readapt = top_->readapt_next_o;
     out.evt = uint8_t(top_->evt_o & 31);
     for (int p = 0; p < kPairs; ++p) out.mse_ref[p] = uint32_t(wide_get(top_->status_o, 24 * p, 24));
     out.ref_valid = wide_get(top_->status_o, 96, 1);
@@ -397,6 +397,7 @@ class Bench {
   CtrlGen         gen;
   PhaseGen        phase;
   CkptStub        ckpt;
+  uint8_t         ckpt_evt_q = 0;
 
   // stimulus held from cycle to cycle
   bool     rst_n = true;
@@ -630,14 +631,17 @@ void Bench::step() {
   // checkpoint store
   const bool mode_change = rst_n && in.cur_mode != last_cur_mode_;
   const bool apb_write = rst_n && ckpt.snap_busy && chance(apb_write_rate);
+  // the store reports its events from a register, one cycle after it raises them
   in.ckpt_status = ckpt.status();
   if (rst_n) {
-    in.ckpt_evt = ckpt.cycle(model.cmd(), in.flush, mode_change, apb_write);
-    if (apb_write && (in.ckpt_evt & kEvtSnapAbandon) && !(model.cmd() & (kCmdAbandon | kCmdInvalidate | kCmdRbStart))
+    in.ckpt_evt = ckpt_evt_q;
+    ckpt_evt_q = ckpt.cycle(model.cmd(), in.flush, mode_change, apb_write);
+    if (apb_write && (ckpt_evt_q & kEvtSnapAbandon) && !(model.cmd() & (kCmdAbandon | kCmdInvalidate | kCmdRbStart))
         && !in.flush && !mode_change)
       ++apb_abandons;
   } else {
     ckpt.reset();
+    ckpt_evt_q = 0;
   }
   if (!rst_n) {
     in = SuperIn();
@@ -697,8 +701,8 @@ void Bench::compare(const SuperIn& in, const SuperOut& exp, const SuperOut& dut)
   field("ckpt_cmd_o", exp.cmd, dut.cmd);
   field("fr_req_o", exp.fr_req, dut.fr_req);
   field("full_retrain_set_o", exp.full_set, dut.full_set);
-  field("freeze_o", exp.freeze, dut.freeze);
-  field("readapt_o", exp.readapt, dut.readapt);
+  field("freeze_next_o", exp.freeze, dut.freeze);
+  field("readapt_next_o", exp.readapt, dut.readapt);
   field("evt_o", exp.evt, dut.evt);
   field("status_o.state", exp.state, dut.state);
   field("status_o.episode", exp.episode, dut.episode);
@@ -1470,7 +1474,7 @@ void case_priorities(Bench& b) {
     const int period = CtrlGen::period(rate);
     for (int early = 0; early < (period > 1 ? 2 : 1); ++early) {
       b.cfg.episode_limit = 1;
-      b.ckpt.rb_cycles = 256 * period - 1 - early;
+      b.ckpt.rb_cycles = 256 * period - 2 - early;   // its events arrive one cycle late
       b.start(rate);
       b.promote_bank();
       b.mse[0] = 2500;
