@@ -246,7 +246,8 @@ void Model::State::recov_judge(const PortsIn& in) {
         r.cmd_next |= kCmdRbStop;
         recov_enter_fr_req();
       } else if (divergence) {
-        const bool valid_bank = ckpt.bank(0) == kBankValid || ckpt.bank(1) == kBankValid;
+        const uint32_t seen = r.ckpt_seen;
+        const bool valid_bank = (seen & 3u) == kBankValid || ((seen >> 2) & 3u) == kBankValid;
         if (r.episode || recent || !valid_bank) {
           recov_enter_fr_req();
         } else {
@@ -336,9 +337,11 @@ void Model::State::recov_snapshot_rules(const bool out[kPairs], bool ref_valid) 
   bool unhealthy = r.rx_flag != 0;
   for (int p = 0; p < kPairs; ++p) unhealthy = unhealthy || out[p];
 
-  // a snapshot commanded in this cycle or completed in it is not yet in the status
-  const bool running = ckpt.snap_busy() || (r.cmd & kCmdSnapStart);
-  const bool pending = ckpt.bank(0) == kBankPending || ckpt.bank(1) == kBankPending ||
+  // CKPT_STATUS as it stands in the strobe cycle; a snapshot commanded in it
+  // is not yet shown, and a snap_done collected in it marks its bank PENDING
+  const uint32_t seen    = r.ckpt_seen;
+  const bool     running = (seen & 0x10u) || (r.cmd & kCmdSnapStart);
+  const bool     pending = (seen & 3u) == kBankPending || ((seen >> 2) & 3u) == kBankPending ||
                        (r.ckpt_evt & kEvtSnapDone);
 
   bool restart = false;

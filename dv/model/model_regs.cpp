@@ -149,6 +149,7 @@ void Model::State::bus_request(bool strobe) {
   bus_now.addr  = out.req.addr & 0x1FFF;
   bus_now.data  = out.req.wdata;
   recov.ckpt_now = out.evt;
+  recov.ckpt_seen = ckpt_status();
   ckpt_stat      = out.evt;
   ckpt.clock(ci);
 }

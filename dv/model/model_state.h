@@ -480,6 +480,7 @@ struct Recov {
   int      phase;
   uint8_t  rx_flag;             // slicer output of this cycle flagged, bit per pair
   uint8_t  ckpt_now;            // dk_ckpt events to the supervisor
+  uint32_t ckpt_seen;           // CKPT_STATUS of this cycle, before dk_ckpt acts on it
 };
 
 struct BusOp {
