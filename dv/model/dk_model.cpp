@@ -71,7 +71,10 @@ void Model::State::reset() {
     precoder[p].clear();
   }
   new_set      = true;
-  full_retrain = false;
+  status_ready = 0;
+  full_retrain      = false;
+  full_retrain_set  = false;
+  full_retrain_rise = false;
   tx_events    = TxEvents();
   tx_head      = 0;
   tx_count     = 0;
@@ -138,8 +141,10 @@ void Model::State::reset() {
   apb_read_issued = false;
   apb_read_return = 0;
 
-  apb_request  = BusOp();
-  bus_now      = BusOp();
+  apb_request    = BusOp();
+  apb_raise_next = BusOp();
+  apb_granted    = false;
+  bus_now        = BusOp();
   bus_land     = BusOp();
   bus_sampling = BusOp();
   bus_answer   = BusOp();
@@ -220,6 +225,8 @@ void Model::State::step(const PortsIn& in) {
 
   // Reads use the state at the start of the cycle. Writes then land in this
   // order: loop updates, history, load stream, bus write, register write.
+  apb_request    = apb_raise_next;
+  apb_raise_next = BusOp();
   bus_sample();
   const bool apb_apply = apb_cycle(in);
   bus_request(strobe);
@@ -250,6 +257,7 @@ void Model::State::step(const PortsIn& in) {
   if (strobe && commit_pending) commit_strobe();
   if (apb_apply) reg_write(apb_offset, apb_wdata, apb_strb);
   count_events();
+  status_ready = ready_at_end();
 
   // rate, mode and strobe counter
   if (flush_now) {
@@ -277,6 +285,11 @@ void Model::State::step(const PortsIn& in) {
   } else {
     strobe_count = (strobe_count + 1) % strobe_period(rate);
   }
+
+  // the supervisor's request rises a cycle after its cause and wins over a fall
+  if (full_retrain_rise) full_retrain = true;
+  full_retrain_rise = full_retrain_set;
+  full_retrain_set  = false;
 
   ++cycle;
 }
@@ -325,6 +338,17 @@ bool Model::State::set_ready(int pair) const {
   const bool bus_change = bus_land.valid && bus_land.write &&
                           bus_land.addr >= base + 1 && bus_land.addr <= base + 48;
   return !bus_change && shadow_valid[pair] == all && cycle >= last_change[pair] + kReadyDelay;
+}
+
+// Sets ready in this cycle, taken after its load word and bus write landed:
+// a change in this cycle makes the pair not ready in it.
+uint8_t Model::State::ready_at_end() const {
+  const uint64_t all = (uint64_t(1) << 48) - 1;
+  uint8_t mask = 0;
+  for (int p = 0; p < kPairs; ++p) {
+    if (shadow_valid[p] == all && cycle >= last_change[p] + kReadyDelay) mask |= uint8_t(1u << p);
+  }
+  return mask;
 }
 
 void Model::State::transmit_strobe(const PortsIn& in) {

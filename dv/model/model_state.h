@@ -93,6 +93,7 @@ constexpr int kAgeDfeRead    = 15;
 constexpr int kAgeSlicer     = 16;
 constexpr int kAgeDfeWrite   = 18;
 constexpr int kAgeAdjRead    = 21;
+constexpr int kAgeTimRead    = 22;
 constexpr int kAgeTimWrite   = 23;
 constexpr int kAgeTimReport  = 24;
 constexpr int kAgeAdjReport  = 25;
@@ -283,6 +284,11 @@ struct RxVector {
 
   int64_t zp[kPairs];
   bool    frozen[kPairs];
+  int     tim_kp;                       // loop settings read one cycle before the update
+  int     tim_ki;
+  int     tim_ko;
+  int     tim_limit;
+  bool    tim_master;
   bool    tim_loss[kPairs];
   bool    tim_sat;
 
@@ -381,8 +387,17 @@ struct Adapt {
   bool dfe_init;
 };
 
+// register fields behind the controls, as they stood in the previous cycle
+struct CtlRegs {
+  uint32_t adapt_ctrl;
+  uint32_t canc_step_live;
+  uint32_t ffe_step_live;
+  int      rate;
+};
+
 struct Super {
-  Adapt adapt;
+  Adapt   adapt;
+  CtlRegs ctl_prev;
   int   ffe_shift_prev;     // FFE step shift of the previous cycle
 
   // schedule registers
@@ -465,6 +480,7 @@ struct Recov {
   int      phase;
   uint8_t  rx_flag;             // slicer output of this cycle flagged, bit per pair
   uint8_t  ckpt_now;            // dk_ckpt events to the supervisor
+  uint32_t ckpt_seen;           // CKPT_STATUS of this cycle, before dk_ckpt acts on it
 };
 
 struct BusOp {
@@ -506,9 +522,12 @@ struct Model::State {
   uint64_t    shadow_valid[kPairs];
   int64_t     last_change[kPairs];
   bool        new_set;
+  uint8_t     status_ready;     // sets ready in the previous cycle, as STATUS shows them
   ThpSet      live[kPairs];
   ThpPrecoder precoder[kPairs];
   bool        full_retrain;
+  bool        full_retrain_set;     // FULL entry or flush in this cycle
+  bool        full_retrain_rise;    // the port rises at the end of this cycle
   TxEvents    tx_events;        // reported in the next cycle
   TxVector    tx[kTxSlots];
   int         tx_head;
@@ -606,7 +625,9 @@ struct Model::State {
 
   // coefficient bus: request of this cycle, a write landing at the end of
   // this cycle, reads sampled in this cycle and answered in this cycle
-  BusOp    apb_request;
+  BusOp    apb_request;         // raised by dk_regs in this cycle
+  BusOp    apb_raise_next;      // raised in the next cycle
+  bool     apb_granted;         // the bus request of this cycle was the APB window's
   BusOp    bus_now;
   BusOp    bus_land;
   BusOp    bus_sampling;
@@ -615,7 +636,7 @@ struct Model::State {
   // checkpoint store
   CkptUnit ckpt;
   uint32_t ckpt_inject;
-  uint8_t  ckpt_stat;           // dk_ckpt events to the statistics in this cycle
+  uint8_t  ckpt_stat;           // dk_ckpt events to the statistics in this cycle, as to the supervisor
 
   // recovery registers and counters
   uint32_t rec_ceil;
@@ -655,6 +676,7 @@ struct Model::State {
   bool rate_supported(int r) const;
   bool strobe_now() const { return !flush_now && strobe_count == 0; }
   bool set_ready(int pair) const;
+  uint8_t ready_at_end() const;
   void flush_clear();
   void transmit_strobe(const PortsIn& in);
   void transmit_stages();
@@ -671,7 +693,8 @@ struct Model::State {
   void stage_output(const RxVector& v);
   void stage_blw_form(RxVector& v);
   void stage_report(RxVector& v);
-  void stage_timing(RxVector& v, bool master);
+  void stage_timing_read(RxVector& v, bool master);
+  void stage_timing(RxVector& v);
   void stage_timing_report(const RxVector& v);
   int64_t replica_sum(const int32_t* filt, int taps, int source, int lane) const;
 
@@ -715,6 +738,7 @@ struct Model::State {
   void     super_end(const PortsIn& in, bool strobe);
   void     super_flush();
   Adapt    super_controls() const;
+  CtlRegs  ctl_regs() const { return {adapt_ctrl, canc_step_live, ffe_step_live, rate}; }
   bool     export_condition() const;
   void     export_sample(int index);
   uint32_t super_status() const;
