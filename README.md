@@ -193,6 +193,6 @@ made before their carry-save reducer and round-robin checker became shared
 modules. The reducer was proven equal to the old trees by induction, and the
 checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
-and 176,470 cells at +407 ps. Before their outputs were registered,
-`dk_ckpt` gave +1,125 ps in the ap build, `dk_super` 13,872 cells at +451 ps
-and `dk_regs` 10,100 cells at +1,244 ps.
+and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
++1,462 ps, `dk_super` in the ap build 14,196 cells at +845 ps and `dk_regs` in
+the ap build 10,764 cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
