@@ -10,7 +10,9 @@ initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) and with a
 fixed seed. The harness drives the ports of ``dk_dsp`` and compares every
 output, every cycle, with the bit-exact C++ model of the block. The model and
 the tests are written from the Interface Specification only. A cycle watchdog
-fails a test that does not finish.
+fails a test that does not finish. ``make test-top-model`` runs every test
+with a second copy of the model in place of the design, so a test whose own
+expectations disagree with the model fails without any RTL.
 
 The AFE model applies the responses of the channel generator (cable insertion
 loss for 30, 55 and 100 m, hybrid echo, three NEXT aggressors, AWGN) on an

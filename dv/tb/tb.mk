@@ -59,6 +59,20 @@ endef
 $(eval $(call TB_BUILD_RULE,full,0))
 $(eval $(call TB_BUILD_RULE,ap,1))
 
+# Bench self-test: the model stands in for the design, no Verilator needed
+TB_CXX ?= $(CXX)
+
+# build name, ApBuild value
+define TB_MODEL_RULE
+$(TB_BUILD)/model/top_$(1)/Vtb: $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_DIR)/stub/verilated.h $(TB_DIR)/tb.mk
+	@mkdir -p $(TB_BUILD)/model/top_$(1)
+	$(TB_CXX) $(TB_OPT) -std=c++17 -DTB_MODEL_DUT -DTB_AP_BUILD=$(2) -I$(TB_DIR)/stub -I$(TB_DIR) \
+	  -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/include $(TB_SRCS) $(TB_MODEL_SRCS) -pthread -o $$@
+endef
+
+$(eval $(call TB_MODEL_RULE,full,0))
+$(eval $(call TB_MODEL_RULE,ap,1))
+
 # ============================================================================
 # Targets
 # ============================================================================
@@ -66,7 +80,7 @@ $(eval $(call TB_BUILD_RULE,ap,1))
 TB_JOBS   ?= $(shell nproc)
 TB_RUNNER := python3 $(TB_ROOT)/dv/tests/run_tests.py --build-dir $(TB_BUILD) --jobs $(TB_JOBS)
 
-.PHONY: tb-build test-top test-long
+.PHONY: tb-build test-top test-long test-top-model
 
 tb-build: $(TB_BUILD)/top_full/Vtb $(TB_BUILD)/top_ap/Vtb
 
@@ -77,3 +91,6 @@ test-top:
 test-long:
 	-@$(MAKE) -k --no-print-directory -f $(TB_DIR)/tb.mk BUILD_DIR=$(TB_BUILD) tb-build
 	@$(TB_RUNNER) --target test-long --long
+
+test-top-model: $(TB_BUILD)/model/top_full/Vtb $(TB_BUILD)/model/top_ap/Vtb
+	@python3 $(TB_ROOT)/dv/tests/run_tests.py --build-dir $(TB_BUILD)/model --jobs $(TB_JOBS) --target test-top-model

@@ -8,9 +8,11 @@
 #include <cstdint>
 #include <memory>
 
-#include "Vdk_dsp.h"
 #include "dk_model.h"
 #include "verilated.h"
+#ifndef TB_MODEL_DUT
+#include "Vdk_dsp.h"
+#endif
 
 #ifndef TB_AP_BUILD
 #define TB_AP_BUILD 0
@@ -40,6 +42,7 @@ inline uint64_t get_bits(const T& word, int lsb, int width) {
   return (static_cast<uint64_t>(word) >> lsb) & mask;
 }
 
+#ifndef TB_MODEL_DUT
 template <std::size_t N>
 inline void put_bits(VlWide<N>& word, int lsb, int width, uint64_t value) {
   for (int i = 0; i < width; ++i) {
@@ -60,10 +63,41 @@ inline uint64_t get_bits(const VlWide<N>& word, int lsb, int width) {
   return value;
 }
 
+#endif
+
 inline int sign_extend(uint64_t value, int width) {
   const int64_t v = static_cast<int64_t>(value << (64 - width)) >> (64 - width);
   return static_cast<int>(v);
 }
+
+// ============================================================================
+// Model standing in for the design
+// ============================================================================
+
+#ifdef TB_MODEL_DUT
+
+// Bench self-test: a second copy of the model takes the design's place, so
+// every test's own expectations are checked against the model without RTL.
+class Dut {
+ public:
+  explicit Dut(VerilatedContext*) : model_(kApBuild) {}
+
+  void set_clock(bool level) {
+    if (level && !clock_) model_.clock(in_);
+    clock_ = level;
+  }
+  void eval() {}
+  void drive_reset(bool rst_n) { in_.rst_n = rst_n; }
+  void drive(const dk::PortsIn& in) { in_ = in; }
+  dk::PortsOut sample() const { return model_.outputs(in_.rst_n); }
+
+ private:
+  dk::Model    model_;
+  dk::PortsIn  in_;
+  bool         clock_ = false;
+};
+
+#else
 
 // ============================================================================
 // Verilated top
@@ -141,6 +175,8 @@ class Dut {
  private:
   std::unique_ptr<Vdk_dsp> top_;
 };
+
+#endif
 
 }  // namespace tb
 

@@ -109,6 +109,7 @@ suite on half the cores each.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
 | `make test-long` | Longer runs of the same tests and the long adaptation runs |
+| `make test-top-model` | The top-level tests with the model standing in for the design |
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
