@@ -87,8 +87,14 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
     ffe_word[pair][local - 0x1C0] = word;
     ffe_filt[pair][local - 0x1C0] = int32_t(floor_shift(word, 8));
   } else if (local < 0x240) {
+    // tap 1 limited to the load stream's range, reported in the next cycle
     const int tap = int(local - 0x200);
-    shadow[pair][tap - 1] = int16_t(wrap_s(data, 16));
+    int64_t coef = wrap_s(data, 16);
+    if (tap == 1 && (coef >= 16384 || coef <= -16384)) {
+      coef = coef > 0 ? 16383 : -16383;
+      tx_events.load_error = true;
+    }
+    shadow[pair][tap - 1] = int16_t(coef);
     shadow_valid[pair] |= uint64_t(1) << (tap - 1);
     last_change[pair] = cycle;
   } else if (local == 0x240) {
@@ -108,16 +114,11 @@ void Model::State::bus_sample() {
   if (bus_sampling.valid && !bus_sampling.write) bus_sampling.data = bus_read(bus_sampling.addr);
 }
 
-// The APB window passes first in its own cycle, then dk_ckpt grants the
-// rollback or the snapshot.
+// dk_ckpt grants the APB window first in the cycle dk_regs raises it, then
+// the rollback or the snapshot. The granted request is on the bus in the
+// next cycle.
 void Model::State::bus_request(bool strobe) {
-  BusOp apb = apb_request;
-  if (!apb.valid && strobe && commit_pending && coef_armed) {
-    apb.valid = true;
-    apb.write = true;
-    apb.addr  = coef_addr & 0x1FFF;
-    apb.data  = coef_wdata;
-  }
+  const BusOp apb = apb_request;
 
   CkptIn ci;
   ci.rst_n     = true;
@@ -143,11 +144,13 @@ void Model::State::bus_request(bool strobe) {
   const CkptOut out = ckpt.outputs(ci);
   bus_now.valid = out.req.valid;
   bus_now.write = out.req.write;
-  bus_now.apb   = apb.valid;
+  bus_now.apb   = apb_granted;
+  apb_granted   = apb.valid;
   bus_now.addr  = out.req.addr & 0x1FFF;
   bus_now.data  = out.req.wdata;
   recov.ckpt_now = out.evt;
-  ckpt_stat      = out.stat;
+  recov.ckpt_seen = ckpt_status();
+  ckpt_stat      = out.evt;
   ckpt.clock(ci);
 }
 
@@ -223,11 +226,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     case kRegId:    return kIdValue;
     case kRegBuild: return build_word();
     case kRegStatus: {
-      uint32_t ready = 0;
-      for (int p = 0; p < kPairs; ++p) {
-        if (set_ready(p)) ready |= 1u << p;
-      }
-      return uint32_t(rate) | (uint32_t(mode) << 2) | (ready << 4) | (full_retrain ? 0x100u : 0u);
+      return uint32_t(rate) | (uint32_t(mode) << 2) | (uint32_t(status_ready) << 4) | (full_retrain ? 0x100u : 0u);
     }
     case kRegCtrl:         return ctrl;
     case kRegLoopStep:     return loop_step;
@@ -406,16 +405,16 @@ bool Model::State::apb_cycle(const PortsIn& in) {
 
   if (window_register(apb_offset) && pending) return false;
 
+  // A read command is taken in its setup cycle, or in the cycle after the
+  // commit strobe when it waited; the request goes out in the next cycle.
   if (read_cmd && addr_ok) {
-    if (in.penable) {
-      apb_request.valid = true;
-      apb_request.write = false;
-      apb_request.apb   = true;
-      apb_request.addr  = coef_addr & 0x1FFF;
-      apb_read_issued   = true;
-      apb_read_return = cycle + 2;
-      if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
-    }
+    apb_raise_next.valid = true;
+    apb_raise_next.write = false;
+    apb_raise_next.apb   = true;
+    apb_raise_next.addr  = coef_addr & 0x1FFF;
+    apb_read_issued      = true;
+    apb_read_return      = cycle + 4;
+    if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
     return false;
   }
 
@@ -436,8 +435,13 @@ void Model::State::commit_strobe() {
   tim_step_live  = tim_step;
   canc_step_live = canc_step;
   ffe_step_live  = ffe_step;
-  // the write itself went to the bus in bus_request
+  // the armed write is raised in the next cycle
   if (coef_armed) {
+    apb_raise_next.valid = true;
+    apb_raise_next.write = true;
+    apb_raise_next.apb   = true;
+    apb_raise_next.addr  = coef_addr & 0x1FFF;
+    apb_raise_next.data  = coef_wdata;
     coef_armed = false;
     if (coef_addr >> 31) coef_addr = (coef_addr & 0x80000000u) | ((coef_addr + 1) & 0x1FFF);
   }
@@ -474,7 +478,7 @@ void Model::State::count_events() {
   if (events.export_done)  status |= kIrqExportDone;
   if (events.export_abort) status |= kIrqExportAbort;
 
-  // checkpoint store, one cycle after the supervisor saw the event
+  // checkpoint store, reported to the statistics and the supervisor alike
   static const struct { uint8_t event; int counter; uint32_t irq; } kCkptStats[] = {
     {kEvtRbCorrected,     kCntEccCorr,     kIrqEccCorrected},
     {kEvtRbUncorrectable, kCntEccUncorr,   kIrqEccUncorr},

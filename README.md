@@ -110,6 +110,7 @@ runs the mutants beside the test suite on half the cores each.
 | `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
 | `make formal` | The SymbiYosys proofs of `dv/formal`, each followed by a Verilator testbench of the same properties |
 | `make test-long` | Longer runs of the same tests and the long adaptation runs |
+| `make test-top-model` | The top-level tests with the model standing in for the design |
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
@@ -170,7 +171,7 @@ measured each figure is given.
 |------|-------|-------------------|------------|-------------|
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
-| `dk_ffe` (one pair, with its update logic) | 290,221 | +383 ps | product register to group sum | `make syn-ffe` |
+| `dk_ffe` (one pair, with its update logic) | 289,144 | +311 ps | step shift register to a coefficient register | `make syn-ffe` |
 | `dk_thp` (whole, four pairs) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
 | `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
@@ -194,6 +195,6 @@ made before their carry-save reducer and round-robin checker became shared
 modules. The reducer was proven equal to the old trees by induction, and the
 checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
-and 176,470 cells at +407 ps. Before their outputs were registered,
-`dk_ckpt` gave +1,125 ps in the ap build, `dk_super` 13,872 cells at +451 ps
-and `dk_regs` 10,100 cells at +1,244 ps.
+and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
++1,462 ps, `dk_super` in the ap build 14,196 cells at +845 ps and `dk_regs` in
+the ap build 10,764 cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
