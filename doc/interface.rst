@@ -168,7 +168,9 @@ while the block is in reset. Timing refers to section 7.
 
 No output depends combinationally on an input. ``tx_ready_o``,
 ``ld_ready_o`` and ``pready_o`` are formed from registers and the synchronized
-reset, and every other output comes straight from a register.
+reset. ``dac_valid_o`` is its register masked by the flush register, because
+the flush cycle is known only from ``rate_i`` in the cycle before it. Every
+other output comes straight from a register.
 
 3.1 Converter ports
 -------------------
@@ -230,7 +232,9 @@ code is the precoder output ``X[n]`` of section 4.2.
 Each pair precodes with the feedback polynomial
 ``B(z) = 1 + b1 z^-1 + ... + b48 z^-48`` of the live coefficient set. The
 coefficients are 16-bit two's complement numbers ``Bk`` with 13 fraction bits
-(``bk = Bk / 8192``, Q3.13). ``b1`` must satisfy ``|b1| < 2``.
+(``bk = Bk / 8192``, Q3.13). Tap 1 always satisfies ``|B1| <= 16383``
+(``|b1| < 2``), because the load stream drops a tap 1 outside that range
+(section 4.5) and a bus write limits it (section 8.2).
 
 The precoder uses a one-step look-ahead form. ``B(z)`` is multiplied by
 ``N(z) = 1 - b1 z^-1 + n2 z^-2``, which cancels the ``z^-1`` term of the
@@ -241,24 +245,25 @@ unit circle for every permitted ``b1``. All arithmetic below is on integers.
 Look-ahead coefficients, computed when the set is prepared (section 4.4)::
 
    N2 = (B1 * B1 + 2^14) >> 15                        (0 .. 8191, n2 = N2 / 8192)
-   Ck = (Bk * 2^13 - B1 * B(k-1) + N2 * B(k-2) + 2^12) >>> 13     for k = 2 .. 50
+   Ck = (Bk * 2^13 - B1 * B(k-1) + N2 * B(k-2) + 2^9) >>> 10      for k = 2 .. 50
         with B0 = 8192 and Bk = 0 for k > 48
 
-``Ck`` is exact in 19-bit two's complement. ``c1`` is zero by construction
-and is not used.
+``Ck`` has 16 fraction bits (``ck = Ck / 65536``) and is exact in 21-bit two's
+complement for every ``|B1| <= 16383``. ``c1`` is zero by construction and is
+not used.
 
 Recursion for symbol ``n`` with level ``a[n]``. ``X`` is the DAC code (units
 of 1/32), ``Xf`` the fed-back value (units of 1/2048), ``E`` the extended
-symbol (an integer) and ``U`` the pre-fold sum in units of ``2^-24``, computed
-modulo ``2^33``::
+symbol (an integer) and ``U`` the pre-fold sum in units of ``2^-27``, computed
+modulo ``2^36``::
 
-   U[n]  = a[n] * 2^24 - (B1 * E[n-1]) * 2^11 + (N2 * E[n-2]) * 2^11
-           - sum(k = 2 .. 50) Ck * Xf[n-k]                      (mod 2^33)
-   R[n]  = (U[n] + 2^18) >>> 19                                  (14 bits, mod 2^14)
+   U[n]  = a[n] * 2^27 - (B1 * E[n-1]) * 2^14 + (N2 * E[n-2]) * 2^14
+           - sum(k = 2 .. 50) Ck * Xf[n-k]                      (mod 2^36)
+   R[n]  = (U[n] + 2^21) >>> 22                                  (14 bits, mod 2^14)
    X[n]  = R[n][9:0]                                             (two's complement)
    W[n]  = R[n][13:10] + R[n][9]                                 (4 bits, mod 16, two's complement)
    E[n]  = a[n] - 32 * W[n]
-   Rf[n] = (U[n] + 2^12) >>> 13                                  (20 bits, mod 2^20)
+   Rf[n] = (U[n] + 2^15) >>> 16                                  (20 bits, mod 2^20)
    Xf[n] = Rf[n] - 2^16 * W[n]                                   (17 bits, two's complement)
 
 ``R`` is the pre-fold value rounded half up to the DAC grid. ``X`` is ``R``
@@ -275,7 +280,7 @@ The recursion is exact THP on the fed-back value, ``Xf(z) B(z) = E(z)`` up to
 the rounding error, whenever the fold count stays in [-8, 7]. That holds
 whenever ``sum |bk| <= 12``. Two roundings pass through ``1 / N(z)``: the
 rounding of ``U`` to the fine grid (at most ``2^-12`` level per symbol) and the
-rounding of the ``Ck`` (``|dk| <= 2^-14`` each, acting on values of at most
+rounding of the ``Ck`` (``|dk| <= 2^-17`` each, acting on values of at most
 16.02). The DAC code differs from ``Xf`` by at most 1/64 level, and this
 difference reaches the partner through ``B(z)`` only. The partner therefore
 sees ``x * b = e + err`` with
@@ -306,7 +311,8 @@ coefficient-bus write to a tap of that pair) restarts that pair's preparation,
 which computes ``N2`` and ``Ck`` from the shadow. A pair's set is ready when
 its shadow is complete and at least 64 clocks have passed since its last
 change: a change in cycle ``t`` makes it ready from cycle ``t + 64`` on, if no
-later change occurred.
+later change occurred. The ready bits of ``STATUS`` follow one cycle behind:
+in cycle ``t`` they show which sets were ready in cycle ``t - 1``.
 
 The DATA entry is the strobe cycle that samples ``mode_i = DATA`` while the
 current mode is not DATA. In that cycle each pair whose set is ready makes it
@@ -554,9 +560,11 @@ phase error.
 ``master_i`` high). The offsets follow only the difference between a pair's
 error and the average, so the common phase and the offsets cannot drift
 against each other while their sum stays put. The loop state of vector ``w`` is written at the end of
-cycle ``c_adc(w) + 23``, and ``TIM_EN``, the shifts, ``TIM_LIMIT`` and
-``master_i`` are read in that cycle. The loop updates once per vector when ``TIM_EN`` is set and
-the vector's mode is TRAIN or DATA. A saturation raises the ``tim_sat`` event.
+cycle ``c_adc(w) + 23``, and ``TIM_EN`` and the loop hold of the supervisor
+are read in that cycle. The shifts, ``TIM_LIMIT`` and ``master_i`` are read
+one cycle earlier, in cycle ``c_adc(w) + 22``. The loop updates once per vector
+when ``TIM_EN`` is set and the vector's mode is TRAIN or DATA. A saturation
+raises the ``tim_sat`` event.
 
 6.3 Phase words and timing loss
 -------------------------------
@@ -682,8 +690,20 @@ NEXT taps 32 to 63 in the ap build.
 
 A bus write to a precoder tap writes the shadow set, sets that tap's valid bit
 and restarts the pair's preparation. It does not begin a new set and is never
-checked for range or duplicates. A read of a precoder tap returns the shadow
-value. The live set changes only at a DATA entry.
+checked for duplicates. The coefficient is the low 16 bits of the written word
+(``B``, two's complement). For taps 2 to 48 it is written unchanged. Tap 1 is
+limited to ``[-16383, 16383]`` like the load stream's range (``|b1| < 2``):
+
+* ``B >= 16384`` is written as 16383,
+* ``B <= -16384`` is written as -16383,
+* a limited write fires the ``load_error`` event, which increments
+  ``LOAD_ERR_CNT`` and sets ``IRQ_STATUS.LOAD_ERROR``.
+
+A write requested in cycle ``r`` is applied at the end of cycle ``r + 1``
+(section 8.1), and its ``load_error`` is reported in cycle ``r + 2``. A load
+word error reported in the same cycle still counts once. A read of a precoder
+tap returns the shadow value, so a limited tap 1 reads back as 16383 or
+-16383. The live set changes only at a DATA entry.
 
 9 Registers
 ===========
@@ -771,7 +791,7 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x058   CANC_STEP_LIVE     RO      0x000A0A07   Live value of CANC_STEP
    0x05C   FFE_STEP_LIVE      RO      0x00060B08   Live value of FFE_STEP
    0x060   UNDERRUN_CNT       RW0     0x00000000   [15:0] PCS underruns
-   0x064   LOAD_ERR_CNT       RW0     0x00000000   [15:0] load stream errors
+   0x064   LOAD_ERR_CNT       RW0     0x00000000   [15:0] load stream errors and limited precoder bus writes
    0x068   TIM_SAT_CNT        RW0     0x00000000   [15:0] timing loop saturations
    0x070   SCHED_HOLD         RW      0x08000040   [15:0] HOLDOFF, [31:16] ANNEAL, in strobes
    0x074   SCHED_SETTLE       RW      0x04000400   [15:0] Q_SETTLE, [31:16] T_SETTLE, in strobes
@@ -872,7 +892,8 @@ of it, so a read in a later cycle includes it:
 * ``export_done`` of a last word transferred in cycle ``c``, ``export_abort`` and
   a limited export tap presented first in cycle ``c``: cycle ``c + 1``,
 * ``underrun`` in strobe cycle ``c``, ``load_error`` of a word accepted in cycle
-  ``c``, ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
+  ``c`` or of a limited precoder bus write applied at the end of cycle ``c``,
+  ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
   ``c + 1``,
 * ``snap_done``, ``snap_abandon``, ``rb_corrected`` and ``rb_uncorrectable``
   reported to the supervisor in cycle ``c``: cycle ``c + 1`` (section 14.8),
@@ -930,6 +951,7 @@ The table below lists every error case and its outcome.
    ``tx_valid_i`` low in a strobe cycle                Zero level sent, ``underrun`` (not in OFF)
    Saturation or clamp on the data path                Value clamps, per-unit event, counted
    Load word out of range or duplicate                 Dropped, ``load_error``
+   Bus write of precoder tap 1 out of range            Limited to 16383 or -16383, ``load_error`` (section 8.2)
    DATA entry with a pair's set not ready              Zero set on that pair, ``thp_incomplete``, ``full_retrain_o``
    Load word offered in DATA or in reset               Not accepted (``ld_ready_o`` low)
    Unsupported rate                                    Refused, current rate kept, ``rate_refused``
@@ -957,7 +979,9 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
 * ``ctrl_t`` from ``dk_timing`` to every unit: the strobe of the port cycle,
   the flush pulse (high in the flush cycle), the current rate and the current
   mode. Units clear their valid bits and symbol-rate state at the end of the
-  flush cycle and suppress every loop update and event in it.
+  flush cycle and suppress every loop update and event in it. The strobe
+  comes straight from its register, which holds 1 in reset, so a unit that
+  forms a port from it gates it with the reset.
 * Transmit: ``dk_thp`` delivers the DAC codes of a vector with a valid bit
   ``ThpLatency`` clocks after its strobe to the pair's ``dk_echo``, which keeps
   the history and exports it to the other pairs' ``dk_next``.
@@ -969,7 +993,12 @@ replaced one at a time. Widths and structures are defined in ``dk_pkg``.
   ``c_adc + 20``.
 * Every receive unit reports its events aligned to ``c_adc + 20``
   (``cond_evt_t`` from ``dk_rxcond``, one saturation bit from each of
-  ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``.
+  ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``
+  and ``dk_dfe`` one saturation bit. These events leave ``dk_thp``,
+  ``dk_dfe`` and ``dk_timing`` straight from registers without a flush mask,
+  and ``dk_regs`` drops the ones that fall in the flush cycle. ``dk_thp``
+  delivers its transmit history valid bit unmasked as well, and ``dk_echo``
+  lets the flush win over a history write in the flush cycle.
 * ``dk_super`` drives ``adapt_t`` to every pair: the loop holds, the
   canceller enables, error source and step shift, the FFE enable, step shift
   and initialization pulse, the DFE enable, update enable and initialization
