@@ -15,7 +15,6 @@ module dk_dfe
   input  ctrl_t                              ctrl_i,
   input  logic [1:0]                         pair_i,
   input  adapt_t                             adapt_i,
-  input  logic                               freeze_i,
 
   // equalized values (c+16)
   input  logic                               ffe_valid_i,
@@ -497,7 +496,7 @@ module dk_dfe
   logic hist_lag;
 
   assign upd = tag18_q.valid && (tag18_q.mode == ModeTrain) && tag18_q.clean
-               && adapt_i.dfe_upd && !freeze_i && !ctrl_i.flush;
+               && adapt_i.dfe_upd && !ctrl_i.flush;
   assign init     = adapt_i.dfe_init;
   assign hist_lag = tag17_q.valid;
 
@@ -551,20 +550,11 @@ module dk_dfe
     end
   end
 
-  logic sat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sat_q <= 1'b0;
-    end else begin
-      sat_q <= |tap_sat;
-    end
-  end
-
   // summing-point clamps travel with their vector to the port cycle (c+20)
-  localparam int unsigned ClampDepth = RxLatency - FfeLatency;
+  localparam int unsigned ClampDepth = RxLatency - FfeLatency - 1;
 
   logic [ClampDepth-1:0] clamp_q;
+  logic                  sat_evt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -576,8 +566,17 @@ module dk_dfe
     end
   end
 
-  // nothing is reported in the flush cycle
-  assign sat_evt_o = (sat_q || clamp_q[ClampDepth-1]) && !ctrl_i.flush;
+  // The event leaves from its register. One falling in the flush cycle is
+  // dropped by the register file, which sees the flush in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_evt_q <= 1'b0;
+    end else begin
+      sat_evt_q <= |tap_sat || (clamp_q[ClampDepth-1] && !ctrl_i.flush);
+    end
+  end
+
+  assign sat_evt_o = sat_evt_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, adapt_i, tag18_q.flags};
@@ -603,7 +602,7 @@ module dk_dfe
   `DK_ASSERT(a_flagged_update_holds,
              tag18_q.valid && !tag18_q.clean && !bus_write && !init |=> (coef_q == $past(coef_q)),
              clk_i, rst_ni)
-  `DK_ASSERT(a_update_needs_enable, upd |-> adapt_i.dfe_upd && !freeze_i && !ctrl_i.flush,
+  `DK_ASSERT(a_update_needs_enable, upd |-> adapt_i.dfe_upd && !ctrl_i.flush,
              clk_i, rst_ni)
   `DK_ASSERT(a_history_cleared, ctrl_i.flush |=> (hist_q == '0), clk_i, rst_ni)
   `DK_ASSERT(a_data_signs_zero, arrive && (ffe_mode_i == ModeData) |=> (hist_q[Lanes-1:0] == '0),

@@ -317,7 +317,6 @@ module dk_dsp
       .ctrl_i      (ctrl),
       .pair_i      (2'(p)),
       .adapt_i     (adapt),
-      .freeze_i    (1'b0),
       .ffe_valid_i (ffe_valid),
       .ffe_mode_i  (ffe_mode),
       .ffe_flags_i (ffe_flags),
