@@ -40,7 +40,9 @@ module dk_strobe
 
   assign count_mask = 2'((3'd1 << strobe_shift(rate_q, ApBuild)) - 3'd1);
 
-  // The strobe leaves from a register, gated only by the synchronized reset.
+  // The strobe register holds 1 in reset, so the first cycle out of reset is
+  // a strobe cycle. It leaves ungated, and every flop it reaches is in reset
+  // with it.
   assign strobe    = rst_ni && strobe_q;
   assign supported = rate_supported(rate_i, ApBuild);
   assign change    = strobe && supported && (rate_i != rate_q);
@@ -84,7 +86,7 @@ module dk_strobe
     end
   end
 
-  assign ctrl_o.strobe  = strobe;
+  assign ctrl_o.strobe  = strobe_q;
   assign ctrl_o.flush   = flush_q;
   assign ctrl_o.rate    = rate_q;
   assign ctrl_o.mode    = mode_q;

@@ -259,6 +259,34 @@ module dk_timing
   end
 
   // ==========================================================================
+  // Loop settings, read in c_adc + 22
+  // ==========================================================================
+
+  typedef logic signed [SpanWidth-1:0] span_t;
+
+  logic [4:0] kp_shift_q;
+  logic [4:0] ki_shift_q;
+  logic [4:0] ko_shift_q;
+  logic [2:0] limit_q;
+  logic       master_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kp_shift_q <= '0;
+      ki_shift_q <= '0;
+      ko_shift_q <= '0;
+      limit_q    <= '0;
+      master_q   <= 1'b0;
+    end else begin
+      kp_shift_q <= cfg_i.tim_kp_shift;
+      ki_shift_q <= cfg_i.tim_ki_shift;
+      ko_shift_q <= cfg_i.tim_ko_shift;
+      limit_q    <= (cfg_i.tim_limit > 3'(MaxLimit)) ? 3'(MaxLimit) : cfg_i.tim_limit;
+      master_q   <= master_i;
+    end
+  end
+
+  // ==========================================================================
   // Loop update, cycle c_adc + 23
   // ==========================================================================
 
@@ -309,9 +337,11 @@ module dk_timing
     return value[AccWidth-1:0];
   endfunction
 
+  // The enable and the hold arrive late, so they only gate the register
+  // enables and the final selects. Every sum below assumes the update.
   assign loop_update   = avg_valid_q && avg_active_q && cfg_i.tim_en && !adapt_i.tim_hold
                          && !flush;
-  assign integ_update  = loop_update && !master_i;
+  assign integ_update  = loop_update && !master_q;
   assign offset_update = {NumPairs{loop_update}} & ~avg_frozen_q;
 
   // An accumulator can only leave its range in the direction of its step, so
@@ -320,14 +350,14 @@ module dk_timing
   // rounded step is zero, which never clamps. The phase sum is formed with
   // the open and the clamped integrator in parallel.
   always_comb begin
-    integ_step  = ExtWidth'(avg_q) >>> cfg_i.tim_ki_shift;
-    integ_round = round_of(ExtWidth'(avg_q), cfg_i.tim_ki_shift);
-    if (master_i) begin
+    integ_step  = ExtWidth'(avg_q) >>> ki_shift_q;
+    integ_round = round_of(ExtWidth'(avg_q), ki_shift_q);
+    if (master_q) begin
       integ_step  = '0;
       integ_round = 1'b0;
     end
-    phase_step  = ExtWidth'(avg_q) >>> cfg_i.tim_kp_shift;
-    phase_round = round_of(ExtWidth'(avg_q), cfg_i.tim_kp_shift);
+    phase_step  = ExtWidth'(avg_q) >>> kp_shift_q;
+    phase_round = round_of(ExtWidth'(avg_q), kp_shift_q);
     integ_sum   = ExtWidth'(integ_q) + integ_step + ExtWidth'(integ_round);
     integ_hit   = acc_hit(integ_sum[ExtWidth-1:AccWidth-1]);
     integ_cap   = ExtWidth'(integ_step[ExtWidth-1] ? AccMin : AccMax);
@@ -342,8 +372,8 @@ module dk_timing
     phase_d = acc_sat(phase_sum);
 
     for (int p = 0; p < NumPairs; p++) begin
-      offset_step[p]  = $signed(pair_dev_q[p]) >>> cfg_i.tim_ko_shift;
-      offset_round[p] = round_of($signed(pair_dev_q[p]), cfg_i.tim_ko_shift);
+      offset_step[p]  = $signed(pair_dev_q[p]) >>> ko_shift_q;
+      offset_round[p] = round_of($signed(pair_dev_q[p]), ko_shift_q);
       offset_sum[p]   = ExtWidth'($signed(offset_q[p])) + offset_step[p]
                       + ExtWidth'(offset_round[p]);
       offset_hit[p]   = acc_hit(offset_sum[p][ExtWidth-1:AccWidth-1]);
@@ -351,9 +381,8 @@ module dk_timing
     end
   end
 
-  assign sat_evt = (integ_update && integ_hit)
-                || (loop_update && phase_hit)
-                || |(offset_update & offset_hit);
+  assign sat_evt = loop_update && ((!master_q && integ_hit) || phase_hit
+                                  || |(~avg_frozen_q & offset_hit));
 
   // A bus write lands after the loop update of the same cycle, so it wins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -415,7 +444,7 @@ module dk_timing
 
   always_comb begin
     phase_base_bus = req_phase;
-    phase_grow     = loop_update && !phase_base_bus;
+    phase_grow     = !phase_base_bus;
     phase_base     = phase_base_bus ? low_t'(bus_wdata) : low_t'(phase_q);
     phase_inc      = phase_grow ? low_t'(phase_step) : '0;
     phase_carry    = low_t'(phase_grow && phase_round);
@@ -431,6 +460,7 @@ module dk_timing
   logic [NumPairs-1:0][PhaseWidth-1:0] phase_word_d;
   logic [NumPairs-1:0][PhaseWidth-1:0] phase_word_q;
   logic [NumPairs-1:0][PhaseLsb-1:0]   fraction;
+  logic [NumPairs-1:0][PhaseLsb-1:0]   fraction_hold;
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
@@ -447,9 +477,10 @@ module dk_timing
       low_t capped_clamp;
       low_t phase_side;
       low_t word;
+      low_t word_hold;
 
       offset_base_bus = req_offset[p];
-      offset_grow     = offset_update[p] && !offset_base_bus;
+      offset_grow     = !avg_frozen_q[p] && !offset_base_bus;
       offset_base     = offset_base_bus ? low_t'(bus_wdata) : low_t'(offset_q[p]);
       offset_inc      = offset_grow ? low_t'(offset_step[p]) : '0;
       offset_carry    = low_t'(offset_grow && offset_round[p]);
@@ -474,8 +505,12 @@ module dk_timing
         3'b101:  word = phase_side;
         default: word = phase_cap_low + offset_cap_low;
       endcase
-      phase_word_d[p] = word[PhaseLsb +: PhaseWidth];
-      fraction[p]     = word[PhaseLsb-1:0];
+      word_hold        = phase_base + offset_base;
+
+      phase_word_d[p]  = loop_update ? word[PhaseLsb +: PhaseWidth]
+                                     : word_hold[PhaseLsb +: PhaseWidth];
+      fraction[p]      = word[PhaseLsb-1:0];
+      fraction_hold[p] = word_hold[PhaseLsb-1:0];
     end
   end
 
@@ -498,9 +533,6 @@ module dk_timing
   // picked once they are known. With the limit L in symbols, the code lies in
   // [-1024 L, 1024 L] exactly when the unwrapped value plus L * 2^22 lies in
   // [0, L * 2^23 + 2^12).
-  typedef logic signed [SpanWidth-1:0] span_t;
-
-  logic [2:0]          limit;
   span_t               limit_bias;
   logic                phase_top;
   logic [NumPairs-1:0] lost_before;
@@ -508,8 +540,7 @@ module dk_timing
   logic [NumPairs-1:0] tloss_q;
   logic                tim_sat_q;
 
-  assign limit      = (cfg_i.tim_limit > 3'(MaxLimit)) ? 3'(MaxLimit) : cfg_i.tim_limit;
-  assign limit_bias = span_t'(limit) <<< LimitLsb;
+  assign limit_bias = span_t'(limit_q) <<< LimitLsb;
   assign phase_top  = !phase_sum[ExtWidth-1];
 
   function automatic logic outside(input span_t biased, input logic [2:0] limit_symbols);
@@ -544,19 +575,19 @@ module dk_timing
       phase_capped_side = span_t'(phase_q) + span_t'(phase_step) + span_t'(phase_round)
                         + span_t'(integ_cap);
       offset_open_side  = span_t'($signed(offset_q[p])) + limit_bias;
-      if (offset_update[p]) begin
+      if (!avg_frozen_q[p]) begin
         offset_open_side = offset_open_side + span_t'(offset_step[p])
                          + span_t'(offset_round[p]);
       end
       offset_cap_side   = (offset_step[p][ExtWidth-1] ? span_t'(AccMin) : span_t'(AccMax))
                         + limit_bias;
-      offset_side       = (offset_update[p] && offset_hit[p]) ? offset_cap_side
-                                                              : offset_open_side;
+      offset_side       = (!avg_frozen_q[p] && offset_hit[p]) ? offset_cap_side
+                                                                : offset_open_side;
 
-      lost_open   = outside(phase_open_side + offset_side, limit);
-      lost_capped = outside(phase_capped_side + offset_side, limit);
-      lost_top    = outside(span_t'(AccMax) + offset_side, limit);
-      lost_bottom = outside(span_t'(AccMin) + offset_side, limit);
+      lost_open   = outside(phase_open_side + offset_side, limit_q);
+      lost_capped = outside(phase_capped_side + offset_side, limit_q);
+      lost_top    = outside(span_t'(AccMax) + offset_side, limit_q);
+      lost_bottom = outside(span_t'(AccMin) + offset_side, limit_q);
 
       if (phase_hit) begin
         lost_after[p] = phase_top ? lost_top : lost_bottom;
@@ -565,7 +596,7 @@ module dk_timing
       end
 
       lost_before[p] = outside(span_t'(phase_q) + span_t'($signed(offset_q[p])) + limit_bias,
-                               limit);
+                               limit_q);
     end
   end
 
@@ -585,7 +616,7 @@ module dk_timing
   assign tim_sat_evt_o = tim_sat_q;
 
   logic unused_bits;
-  assign unused_bits = ^{cfg_i, adapt_i, det_active[NumPairs-1:1], fraction};
+  assign unused_bits = ^{cfg_i, adapt_i, det_active[NumPairs-1:1], fraction, fraction_hold};
 
   // ==========================================================================
   // Assertions
