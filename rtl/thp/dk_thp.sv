@@ -48,9 +48,10 @@ module dk_thp
   output cbus_rsp_t                                 cbus_rsp_o
 );
 
-  // look-ahead coefficient widths, exact for any 16-bit B1
-  localparam int unsigned CWidth   = 20;
-  localparam int unsigned N2Width  = 16;
+  // look-ahead coefficients, exact for |B1| <= 16383
+  localparam int unsigned LookFrac = 16;
+  localparam int unsigned CWidth   = 21;
+  localparam int unsigned N2Width  = 13;
   localparam int unsigned LateSize = 3;
 
   typedef logic [4:0] level_t;
@@ -201,8 +202,10 @@ module dk_thp
     end
   end
 
-  // nothing leaves in the flush cycle, which is not a strobe cycle
-  assign hist_valid_o = hist_valid_q && !flush;
+  // The history takes the flush over a write, so its valid bit leaves
+  // unmasked. The DAC port must be low in the flush cycle, which is known
+  // only from that cycle's flush register.
+  assign hist_valid_o = hist_valid_q;
   assign dac_valid_o  = dac_valid_q && !flush;
 
   // ==========================================================================
@@ -211,6 +214,7 @@ module dk_thp
 
   logic                                             ld_accept;
   logic                                             ld_error;
+  logic                                             bus_limit;
   logic [NumPairs-1:0][ThpTaps:1][ThpCoefWidth-1:0] shadow;
   logic [NumPairs-1:0]                              change;
   logic [NumPairs-1:0]                              prep_busy;
@@ -227,6 +231,7 @@ module dk_thp
     .ld_coef_i   (ld_coef_i),
     .ld_last_i   (ld_last_i),
     .ld_error_o  (ld_error),
+    .bus_limit_o (bus_limit),
     .cbus_req_i  (cbus_req_i),
     .cbus_rsp_o  (cbus_rsp_o),
     .shadow_o    (shadow),
@@ -234,7 +239,17 @@ module dk_thp
     .ready_o     (ready)
   );
 
-  assign set_ready_o = ready;
+  logic [NumPairs-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready;
+    end
+  end
+
+  assign set_ready_o = ready_q;
 
   // ==========================================================================
   // Pairs
@@ -247,8 +262,9 @@ module dk_thp
     logic [ThpLookTaps:2][CWidth-1:0] prep_c;
 
     dk_thp_prep #(
-      .CWidth  (CWidth),
-      .N2Width (N2Width)
+      .LookFrac (LookFrac),
+      .CWidth   (CWidth),
+      .N2Width  (N2Width)
     ) u_prep (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -261,9 +277,10 @@ module dk_thp
     );
 
     dk_thp_pair #(
-      .Lanes   (Lanes),
-      .CWidth  (CWidth),
-      .N2Width (N2Width)
+      .Lanes    (Lanes),
+      .LookFrac (LookFrac),
+      .CWidth   (CWidth),
+      .N2Width  (N2Width)
     ) u_pair (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -296,13 +313,13 @@ module dk_thp
       evt_q <= '0;
     end else begin
       evt_q.underrun   <= strobe && !tx_valid_i && (mode_i != ModeOff);
-      evt_q.load_error <= ld_error;
+      evt_q.load_error <= ld_error || bus_limit;
       evt_q.incomplete <= entry && !(&ready);
     end
   end
 
-  // events reported in the flush cycle are suppressed with it
-  assign evt_o = flush ? '0 : evt_q;
+  // the register file drops events that fall in the flush cycle
+  assign evt_o = evt_q;
 
   // ==========================================================================
   // Assertions
@@ -316,7 +333,7 @@ module dk_thp
 
   `DK_ASSERT(a_hist_latency,
              hist_valid_o == ($past(strobe, ThpLatency) && $past(rst_ni, 1) && $past(rst_ni, 2)
-                              && $past(rst_ni, 3) && !flush && !$past(flush, 1)
+                              && $past(rst_ni, 3) && !$past(flush, 1)
                               && !$past(flush, 2) && !$past(flush, 3)),
              clk_i, rst_ni)
 

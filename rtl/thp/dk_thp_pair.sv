@@ -8,8 +8,9 @@ module dk_thp_pair
   import dk_pkg::*;
 #(
   parameter int unsigned Lanes     = 2,
-  parameter int unsigned CWidth    = 20,
-  parameter int unsigned N2Width   = 16,
+  parameter int unsigned LookFrac  = 16,
+  parameter int unsigned CWidth    = 21,
+  parameter int unsigned N2Width   = 13,
   localparam int unsigned AccTaps  = ThpLookTaps - Lanes
 ) (
   input  logic                                   clk_i,
@@ -43,12 +44,14 @@ module dk_thp_pair
   // Types
   // ==========================================================================
 
-  // every precoder sum is taken modulo 2^33, units of 2^-24 level
-  localparam int unsigned SumWidth  = 33;
-  localparam int unsigned DacShift  = 19;
-  localparam int unsigned FineShift = 13;
+  // every precoder sum is taken modulo 2^36, units of 2^-27 level
+  localparam int unsigned LevelShift = LookFrac + 11;
+  localparam int unsigned DacShift  = LevelShift - 5;
+  localparam int unsigned SumWidth  = DacShift + 14;
+  localparam int unsigned FineShift = LookFrac;
   localparam int unsigned FineBits  = DacShift - FineShift;
-  localparam int unsigned OffShift  = 16;
+  localparam int unsigned OffShift  = DacShift - 3;
+  localparam int unsigned CoefShift = LevelShift - ThpCoefFrac;
   localparam int unsigned OffWidth  = SumWidth - OffShift;
   localparam int unsigned FoldCount = 16;
   localparam int unsigned IdxCount  = 32;
@@ -61,8 +64,8 @@ module dk_thp_pair
   // fed-back value Xf = 64 X + frac + half, kept unadded
   typedef struct packed {
     logic [DacWidth-1:0] code;
-    logic [FineBits-1:0] frac;   // U[18:13] - 32, signed
-    logic                half;   // U[12]
+    logic [FineBits-1:0] frac;   // U[21:16] - 32, signed
+    logic                half;   // U[15]
   } fine_t;
 
   // Xf from the low bits of the biased sum, whose top bits give X
@@ -87,12 +90,12 @@ module dk_thp_pair
 
   function automatic sum_t level_product(input logic [ThpCoefWidth:0] coef,
                                          input logic [4:0] level);
-    return sum_t'($signed(coef) * $signed(level)) << 11;
+    return sum_t'($signed(coef) * $signed(level)) << CoefShift;
   endfunction
 
   function automatic sum_t n2_product(input logic [N2Width-1:0] n2,
                                       input logic [4:0] level);
-    return sum_t'($signed({1'b0, n2}) * $signed(level)) << 11;
+    return sum_t'($signed({1'b0, n2}) * $signed(level)) << CoefShift;
   endfunction
 
   function automatic logic [3:0] fold_of(input fold_idx_t idx);
@@ -119,7 +122,7 @@ module dk_thp_pair
     end
   end
 
-  // fold-count multiples of B1 and N2, shifted by 16
+  // fold-count multiples of B1 and N2, placed at OffShift
   off_t [FoldCount-1:0] off_b1;
   off_t [FoldCount-1:0] off_n2;
 
@@ -135,6 +138,36 @@ module dk_thp_pair
   endfunction
 
   // ==========================================================================
+  // Recursion state
+  // ==========================================================================
+
+  // E = a - 32 W, so the B1 and N2 terms split into level products, formed a
+  // clock ahead, and fold-count multiples picked by the registered fold
+  // index. The only products left in the loop are C2 and C3 with the newest
+  // fed-back values. The sums carry the DAC rounding bias, so R is their top
+  // bits and the fine rounding of Xf moves into its frac and half fields.
+  //
+  // Older outputs reach the loop through two registers per tap. prod_q holds
+  // the products of the previous vector's outputs, formed while the loop runs,
+  // and acc_q everything older. A vector's pair acc_q - prod_q is one clock
+  // late against the direct form, so no multiplier feeds an adder in the same
+  // clock. For the newest vector acc_q is folded into the level terms, and the
+  // loop subtracts prod_q itself.
+
+  // Xf and fold index of the last two symbols, newest first
+  fine_t [1:0]        x_q;
+  fold_idx_t [1:0]    idx_q;
+
+  // contributions of older outputs to the next symbols
+  sum_t [AccTaps-1:0] acc_q;
+  sum_t [AccTaps-1:0] acc_d;
+  sum_t [AccTaps-1:0] prod_q;
+  sum_t [AccTaps-1:0] prod_d;
+
+  logic               s3_valid_q;
+  logic               s3_data_q;
+
+  // ==========================================================================
   // Level terms, one clock ahead
   // ==========================================================================
 
@@ -148,6 +181,8 @@ module dk_thp_pair
   for (genvar l = 0; l < Lanes; l++) begin : g_pre
     logic [4:0] level_m1;
     logic [4:0] level_m2;
+    sum_t       older;
+    sum_t       older_prod;
 
     if (l == 0) begin : g_first
       assign level_m1 = prev_q[0];
@@ -157,9 +192,20 @@ module dk_thp_pair
       assign level_m2 = prev_q[0];
     end
 
-    assign pre_d[l] = (sum_t'($signed(level_i[l])) << 24) + (sum_t'(1) << (DacShift - 1))
+    // the accumulator as it stands after this clock's step, if any
+    always_comb begin
+      older      = acc_q[l];
+      older_prod = '0;
+      if (s3_valid_q) begin
+        older      = s3_data_q ? acc_q[l+Lanes] : '0;
+        older_prod = s3_data_q ? prod_q[l+Lanes] : '0;
+      end
+    end
+
+    assign pre_d[l] = (sum_t'($signed(level_i[l])) << LevelShift) + (sum_t'(1) << (DacShift - 1))
                     - level_product({b1_q[ThpCoefWidth-1], b1_q}, level_m1)
-                    + n2_product(n2_q, level_m2);
+                    + n2_product(n2_q, level_m2)
+                    + older - older_prod;
   end
 
   if (Lanes == 2) begin : g_prev_two
@@ -168,11 +214,9 @@ module dk_thp_pair
     assign prev_d = {prev_q[0], level_i[0]};
   end
 
-  logic                               s3_valid_q;
-  logic                               s3_data_q;
-  sum_t [Lanes-1:0]                   s3_pre_q;
-  logic [Lanes-1:0][DacWidth-1:0]     s3_bypass_q;
-  logic [Lanes-1:0][4:0]              s3_level_q;
+  sum_t [Lanes-1:0]               s3_pre_q;
+  logic [Lanes-1:0][DacWidth-1:0] s3_bypass_q;
+  logic [Lanes-1:0][4:0]          s3_level_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,22 +246,8 @@ module dk_thp_pair
   // Recursion
   // ==========================================================================
 
-  // E = a - 32 W, so the B1 and N2 terms split into level products, formed a
-  // clock ahead, and fold-count multiples picked by the registered fold
-  // index. The only products left in the loop are C2 and C3 with the newest
-  // fed-back values. The sums carry the DAC rounding bias, so R is their top
-  // bits and the fine rounding of Xf moves into its frac and half fields.
-
-  // Xf and fold index of the last two symbols, newest first
-  fine_t [1:0]              x_q;
-  fold_idx_t [1:0]          idx_q;
-
-  // contributions of older outputs to the next symbols
-  sum_t [AccTaps-1:0]       acc_q;
-  sum_t [AccTaps-1:0]       acc_d;
-
-  fine_t [Lanes-1:0]              x_new;
-  fold_idx_t [Lanes-1:0]          idx_new;
+  fine_t [Lanes-1:0]     x_new;
+  fold_idx_t [Lanes-1:0] idx_new;
 
   off_t [IdxCount-1:0] off_b1_idx;
   for (genvar t = 0; t < IdxCount; t++) begin : g_off_idx
@@ -237,7 +267,7 @@ module dk_thp_pair
     off_t                 sel1;
 
     // lane 0: newest history products inside the loop
-    assign u0 = s3_pre_q[0] + acc_q[0]
+    assign u0 = s3_pre_q[0] - prod_q[0]
               + off_of(off_b1_idx[idx_q[0]])
               - off_of(off_n2[fold_of(idx_q[1])])
               - coef_product(c_q[2], x_q[1]);
@@ -245,7 +275,7 @@ module dk_thp_pair
     assign fine0 = fine_of(r0[9:0], u0[DacShift-1:FineShift-1]);
 
     // lane 1: one candidate per fold count of lane 0
-    assign base1 = s3_pre_q[1] + acc_q[1]
+    assign base1 = s3_pre_q[1] - prod_q[1]
                  - off_of(off_n2[fold_of(idx_q[0])])
                  - coef_product(c_q[2], x_q[0])
                  - coef_product(c_q[3], x_q[1]);
@@ -264,7 +294,7 @@ module dk_thp_pair
 
   end else begin : g_loop_one
 
-    assign u0 = s3_pre_q[0] + acc_q[0]
+    assign u0 = s3_pre_q[0] - prod_q[0]
               + off_of(off_b1_idx[idx_q[0]])
               - off_of(off_n2[fold_of(idx_q[1])]);
     assign r0    = u0[SumWidth-1:DacShift];
@@ -278,26 +308,21 @@ module dk_thp_pair
 
   end
 
-  // older outputs enter the accumulators a vector after they were formed
+  // products of the previous vector's outputs, and the older sums one clock on
   for (genvar j = 0; j < AccTaps; j++) begin : g_acc
-    sum_t shifted;
-    sum_t products;
-
     if (j + Lanes < AccTaps) begin : g_shift
-      assign shifted = acc_q[j + Lanes];
+      assign acc_d[j] = acc_q[j + Lanes] - prod_q[j + Lanes];
     end else begin : g_tail
-      assign shifted = '0;
+      assign acc_d[j] = '0;
     end
 
     if (Lanes == 2 && j + 4 <= ThpLookTaps) begin : g_two
-      assign products = coef_product(c_q[j + 3], x_q[0]) + coef_product(c_q[j + 4], x_q[1]);
+      assign prod_d[j] = coef_product(c_q[j + 3], x_q[0]) + coef_product(c_q[j + 4], x_q[1]);
     end else if (Lanes == 2) begin : g_two_tail
-      assign products = coef_product(c_q[j + 3], x_q[0]);
+      assign prod_d[j] = coef_product(c_q[j + 3], x_q[0]);
     end else begin : g_one
-      assign products = coef_product(c_q[j + 2], x_q[0]);
+      assign prod_d[j] = coef_product(c_q[j + 2], x_q[0]);
     end
-
-    assign acc_d[j] = shifted - products;
   end
 
   logic [Lanes-1:0][DacWidth-1:0] code_new;
@@ -305,8 +330,8 @@ module dk_thp_pair
     assign code_new[l] = s3_data_q ? x_new[l].code : s3_bypass_q[l];
   end
 
-  fine_t [1:0]              x_next;
-  fold_idx_t [1:0]          idx_next;
+  fine_t [1:0]     x_next;
+  fold_idx_t [1:0] idx_next;
 
   if (Lanes == 2) begin : g_state_two
     assign x_next   = {x_new[0], x_new[1]};
@@ -323,21 +348,25 @@ module dk_thp_pair
       x_q    <= '0;
       idx_q  <= '0;
       acc_q  <= '0;
+      prod_q <= '0;
       hist_q <= '0;
     end else if (flush_i) begin
-      x_q   <= '0;
-      idx_q <= '0;
-      acc_q <= '0;
+      x_q    <= '0;
+      idx_q  <= '0;
+      acc_q  <= '0;
+      prod_q <= '0;
     end else if (s3_valid_q) begin
       hist_q <= code_new;
       if (s3_data_q) begin
-        x_q   <= x_next;
-        idx_q <= idx_next;
-        acc_q <= acc_d;
+        x_q    <= x_next;
+        idx_q  <= idx_next;
+        acc_q  <= acc_d;
+        prod_q <= prod_d;
       end else begin
-        x_q   <= '0;
-        idx_q <= '0;
-        acc_q <= '0;
+        x_q    <= '0;
+        idx_q  <= '0;
+        acc_q  <= '0;
+        prod_q <= '0;
       end
     end
   end
@@ -370,7 +399,8 @@ module dk_thp_pair
   // ==========================================================================
 
   `DK_ASSERT(a_state_zero_outside_data,
-             (s3_valid_q && !s3_data_q) |=> (x_q == '0 && idx_q == '0 && acc_q == '0),
+             (s3_valid_q && !s3_data_q) |=> (x_q == '0 && idx_q == '0 && acc_q == '0
+                                             && prod_q == '0),
              clk_i, rst_ni)
 
   // a zero live set passes 32 * a through unchanged, with no fraction

@@ -7,8 +7,9 @@
 module dk_thp_prep
   import dk_pkg::*;
 #(
-  parameter int unsigned CWidth  = 20,
-  parameter int unsigned N2Width = 16
+  parameter int unsigned LookFrac = 16,
+  parameter int unsigned CWidth   = 21,
+  parameter int unsigned N2Width  = 13
 ) (
   input  logic                                   clk_i,
   // the assertion macros also sample the reset, in disable iff
@@ -40,6 +41,7 @@ module dk_thp_prep
 
   localparam int unsigned ProdWidth  = 2 * ThpCoefWidth + 2;
   localparam int unsigned SumWidth   = ProdWidth + 2;
+  localparam int unsigned RoundShift = 2 * ThpCoefFrac - LookFrac;
 
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [SumWidth-1:0]  csum_t;
@@ -133,7 +135,7 @@ module dk_thp_prep
 
   assign coef_sum = (csum_t'($signed(coef_q)) <<< ThpCoefFrac)
                   - csum_t'(prod_b1_q) + csum_t'(prod_n2_q)
-                  + csum_t'(1 << (ThpCoefFrac - 1));
+                  + csum_t'(1 << (RoundShift - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,7 +143,7 @@ module dk_thp_prep
       prep_n2_o <= '0;
       prep_c_o  <= '0;
     end else if (write_q && !restart_i) begin
-      prep_c_o[write_tap_q] <= coef_sum[ThpCoefFrac +: CWidth];
+      prep_c_o[write_tap_q] <= coef_sum[RoundShift +: CWidth];
       if (write_tap_q == TapWidth'(ThpLookTaps)) begin
         prep_b1_o <= b1_q;
         prep_n2_o <= n2_q;
@@ -152,7 +154,7 @@ module dk_thp_prep
   assign busy_o = busy_q;
 
   logic unused_sum;
-  assign unused_sum = ^{coef_sum[ThpCoefFrac-1:0], coef_sum[SumWidth-1:ThpCoefFrac+CWidth]};
+  assign unused_sum = ^{coef_sum[RoundShift-1:0], coef_sum[SumWidth-1:RoundShift+CWidth]};
 
   // ==========================================================================
   // Assertions

@@ -20,6 +20,7 @@ module dk_thp_shadow
   input  logic [ThpCoefWidth-1:0]                          ld_coef_i,
   input  logic                                             ld_last_i,
   output logic                                             ld_error_o,
+  output logic                                             bus_limit_o,
 
   // coefficient bus
   input  cbus_req_t                                        cbus_req_i,
@@ -33,6 +34,8 @@ module dk_thp_shadow
 
   localparam int unsigned TapWidth = 6;
   localparam int unsigned AgeWidth = $clog2(ThpReadyDelay + 1);
+
+  localparam logic signed [ThpCoefWidth-1:0] B1Max = 16'sd16383;
 
   logic [NumPairs-1:0][ThpTaps:1][ThpCoefWidth-1:0] coef_q;
   logic [NumPairs-1:0][ThpTaps:1]                   valid_q;
@@ -53,7 +56,7 @@ module dk_thp_shadow
 
   assign tap_range = (ld_tap_i >= TapWidth'(1)) && (ld_tap_i <= TapWidth'(ThpTaps));
   assign b1_range  = (ld_tap_i != TapWidth'(1))
-                  || ($signed(ld_coef_i) > -16'sd16384 && $signed(ld_coef_i) < 16'sd16384);
+                  || ($signed(ld_coef_i) >= -B1Max && $signed(ld_coef_i) <= B1Max);
   assign duplicate = tap_range && valid_base[ld_pair_i][ld_tap_i];
 
   assign ld_error_o = ld_accept_i && !(tap_range && b1_range && !duplicate);
@@ -82,6 +85,9 @@ module dk_thp_shadow
   logic [ThpCoefWidth-1:0]     bus_rword;
   logic [1:0]                  bus_pair;
   logic [TapWidth-1:0]         bus_tap;
+  logic                        bus_high;
+  logic                        bus_low;
+  logic [ThpCoefWidth-1:0]     bus_coef;
 
   assign bus_hit = (cbus_req_i.addr[CbusAddrWidth-1] == 1'b0)
                 && (cbus_req_i.addr[9:6] == CbusThpBase[9:6])
@@ -109,6 +115,21 @@ module dk_thp_shadow
   assign bus_pair = bus_word[TapWidth +: 2];
   assign bus_tap  = bus_word[TapWidth-1:0];
 
+  // tap 1 limited to the load stream's range, |B1| <= 16383
+  assign bus_high = (bus_tap == TapWidth'(1)) && ($signed(bus_wdata) > B1Max);
+  assign bus_low  = (bus_tap == TapWidth'(1)) && ($signed(bus_wdata) < -B1Max);
+
+  always_comb begin
+    bus_coef = bus_wdata;
+    if (bus_high) begin
+      bus_coef = B1Max;
+    end else if (bus_low) begin
+      bus_coef = -B1Max;
+    end
+  end
+
+  assign bus_limit_o = bus_write && (bus_high || bus_low);
+
   // reads see the word before a write that lands in the same cycle
   always_comb begin
     bus_rword = '0;
@@ -133,7 +154,7 @@ module dk_thp_shadow
         valid_q[ld_pair_i][ld_tap_i] <= 1'b1;
       end
       if (bus_write) begin
-        coef_q[bus_pair][bus_tap]  <= bus_wdata;
+        coef_q[bus_pair][bus_tap]  <= bus_coef;
         valid_q[bus_pair][bus_tap] <= 1'b1;
       end
     end
@@ -164,6 +185,10 @@ module dk_thp_shadow
     // a change in this cycle, the clear of a new set included, is seen at once
     assign ready_o[p] = (&valid_base[p]) && !change_o[p]
                      && (age_q[p] == AgeWidth'(ThpReadyDelay));
+
+    // the look-ahead widths rely on it
+    `DK_ASSERT(a_b1_in_range, $signed(coef_q[p][1]) >= -B1Max && $signed(coef_q[p][1]) <= B1Max,
+               clk_i, rst_ni)
   end
 
   // ==========================================================================
