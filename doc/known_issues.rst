@@ -58,12 +58,6 @@ list is the authority, and this section groups its entries.
        1 dB on one pair (55 m 10G: NumPy 37.57 to 39.00 dB, bit-exact 38.23
        to 38.89 dB), so a single-run comparison at 0.5 dB cannot be resolved
        with these settings. Each entry gives its figure.
-   * - ``thp_full.partner_loss``, ``thp_ap.partner_loss``
-     - Partner-side loss of the precoder against a double-precision direct
-       form on the 100 m 10G sets: 0.104 dB (full) and 0.101 dB (ap) on the
-       worst pair, against the test's limit of 0.1 dB (``make test-thp``).
-       The rest is the 2^-13 rounding of the look-ahead coefficients through
-       1/N(z); 16 fraction bits would bring it to about 0.04 dB.
 
 3 Missed targets and open weaknesses
 ====================================
@@ -121,11 +115,6 @@ weaknesses found by probes and by reasoning.
        MSE registers and the live recovery registers (about 1,040 ps of logic
        inside ``dk_super`` in ``make syn-super``), because the request rises
        at the end of the strobe that enters FULL.
-   * - Precoder tap 1 over the bus
-     - A coefficient-bus write to precoder tap 1 is not range-checked, as the
-       Interface Specification states. A value with ``|b1| >= 2`` makes N(z)
-       unstable and the precoder output meaningless until a valid set is
-       loaded.
    * - Register reset values
      - The adaptive tests program their own step shifts and schedule
        timers, which differ from the reset values: CANC_Q 6, CANC_T 12,

@@ -140,7 +140,7 @@ through the same schedule on the same channel.
 | Same, with impulse bursts during adaptation (`adapt_impulse`) | 50.8 dB | at least 45 dB | `make test` |
 | Canceller drift on a channel whose FFE response is negative relative to its cursor, one million DATA vectors (`adapt_drift`) | residual rose from 49.1 to 51.5 dB to 53.3 to 57.5 dB, SNR held | residual not 1 dB lower, SNR not 0.5 dB lower | `make test-long` |
 | Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms, FFE centroid unmoved | at most 25 % of the wander | `make test-long` |
-| Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.104 dB full, 0.101 dB ap (was 0.4 to 0.5 dB) | test limit 0.1 dB | `make test-thp` (known failure) |
+| Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.046 dB full and ap | test limit 0.1 dB | `make test-thp` |
 | Timing loop end offset from the channel's sampling phase (`tim_converge`, `tim_converge_slave`) | at most 0.13 codes | at most 2 codes | `make test` |
 | Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % |
 | MSE 10,000 symbols after a full-scale 2,000-symbol burst on one pair, no retrain request (`burst_recovery`, `burst_recovery_valid`, full and ap) | -0.08 to +0.14 dB from its value before the burst | within 0.5 dB | `make test` |
