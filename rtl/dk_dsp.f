@@ -5,6 +5,7 @@ rtl/cbus/dk_cbus_port.sv
 rtl/cbus/dk_loop_reg.sv
 rtl/thp/dk_thp_shadow.sv
 rtl/thp/dk_thp_prep.sv
+rtl/thp/dk_thp_macc.sv
 rtl/thp/dk_thp_pair.sv
 rtl/thp/dk_thp.sv
 rtl/rx/dk_rxcond.sv

@@ -78,18 +78,8 @@ module dk_thp_pair
     return fine;
   endfunction
 
-  function automatic sum_t coef_product(input logic [CWidth-1:0] coef, input fine_t fine);
-    sum_t code_part;
-    sum_t frac_part;
-    sum_t half_part;
-    code_part = sum_t'($signed(coef) * $signed(fine.code)) << FineBits;
-    frac_part = sum_t'($signed(coef) * $signed(fine.frac));
-    half_part = fine.half ? sum_t'($signed(coef)) : '0;
-    return code_part + frac_part + half_part;
-  endfunction
-
-  function automatic sum_t level_product(input logic [ThpCoefWidth:0] coef,
-                                         input logic [4:0] level);
+  function automatic sum_t level_product(input logic [ThpCoefWidth-1:0] coef,
+                                         input logic [5:0] level);
     return sum_t'($signed(coef) * $signed(level)) << CoefShift;
   endfunction
 
@@ -106,9 +96,16 @@ module dk_thp_pair
   // Live set
   // ==========================================================================
 
+  // Every Ck product is subtracted, so the live set holds -Ck and the
+  // products are added.
   logic [ThpCoefWidth-1:0]          b1_q;
   logic [N2Width-1:0]               n2_q;
   logic [ThpLookTaps:2][CWidth-1:0] c_q;
+  logic [ThpLookTaps:2][CWidth-1:0] c_neg;
+
+  for (genvar k = 2; k <= ThpLookTaps; k++) begin : g_neg
+    assign c_neg[k] = -prep_c_i[k];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,19 +115,20 @@ module dk_thp_pair
     end else if (load_i) begin
       b1_q <= load_ready_i ? prep_b1_i : '0;
       n2_q <= load_ready_i ? prep_n2_i : '0;
-      c_q  <= load_ready_i ? prep_c_i : '0;
+      c_q  <= load_ready_i ? c_neg : '0;
     end
   end
 
-  // fold-count multiples of B1 and N2, placed at OffShift
+  // fold-count multiples of B1 and -N2, placed at OffShift
   off_t [FoldCount-1:0] off_b1;
   off_t [FoldCount-1:0] off_n2;
 
   for (genvar w = 0; w < FoldCount; w++) begin : g_off
     localparam int FoldValue = (w >= FoldCount / 2) ? w - FoldCount : w;
-    localparam logic signed [4:0] Fold = 5'(FoldValue);
+    localparam logic signed [5:0] Fold    = 6'(FoldValue);
+    localparam logic signed [5:0] NegFold = 6'(-FoldValue);
     assign off_b1[w] = off_t'($signed(b1_q) * Fold);
-    assign off_n2[w] = off_t'($signed({1'b0, n2_q}) * Fold);
+    assign off_n2[w] = off_t'($signed({1'b0, n2_q}) * NegFold);
   end
 
   function automatic sum_t off_of(input off_t off);
@@ -149,10 +147,10 @@ module dk_thp_pair
   //
   // Older outputs reach the loop through two registers per tap. prod_q holds
   // the products of the previous vector's outputs, formed while the loop runs,
-  // and acc_q everything older. A vector's pair acc_q - prod_q is one clock
+  // and acc_q everything older. A vector's sum acc_q + prod_q is one clock
   // late against the direct form, so no multiplier feeds an adder in the same
   // clock. For the newest vector acc_q is folded into the level terms, and the
-  // loop subtracts prod_q itself.
+  // loop adds prod_q itself.
 
   // Xf and fold index of the last two symbols, newest first
   fine_t [1:0]        x_q;
@@ -179,10 +177,15 @@ module dk_thp_pair
   sum_t [Lanes-1:0] pre_d;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_pre
-    logic [4:0] level_m1;
-    logic [4:0] level_m2;
-    sum_t       older;
-    sum_t       older_prod;
+    logic [4:0]          level_m1;
+    logic [4:0]          level_m2;
+    logic [5:0]          level_neg;
+    sum_t                older;
+    sum_t                older_prod;
+    logic [SumWidth-1:0] pre_ops [5];
+    logic [SumWidth-1:0] pre_sum;
+    logic [SumWidth-1:0] pre_carry;
+    logic                unused_valid;
 
     if (l == 0) begin : g_first
       assign level_m1 = prev_q[0];
@@ -202,10 +205,30 @@ module dk_thp_pair
       end
     end
 
-    assign pre_d[l] = (sum_t'($signed(level_i[l])) << LevelShift) + (sum_t'(1) << (DacShift - 1))
-                    - level_product({b1_q[ThpCoefWidth-1], b1_q}, level_m1)
-                    + n2_product(n2_q, level_m2)
-                    + older - older_prod;
+    // level and DAC rounding bias share a word, they never overlap
+    assign level_neg  = -{level_m1[4], level_m1};
+    assign pre_ops[0] = (sum_t'($signed(level_i[l])) << LevelShift) | (sum_t'(1) << (DacShift - 1));
+    assign pre_ops[1] = level_product(b1_q, level_neg);
+    assign pre_ops[2] = n2_product(n2_q, level_m2);
+    assign pre_ops[3] = older;
+    assign pre_ops[4] = older_prod;
+
+    dk_csa_reduce #(
+      .Operands (5),
+      .Width    (SumWidth),
+      .Stages   (0)
+    ) u_pre (
+      .clk_i     (1'b0),
+      .rst_ni    (1'b1),
+      .clear_i   (1'b0),
+      .valid_i   (1'b1),
+      .operand_i (pre_ops),
+      .valid_o   (unused_valid),
+      .sum_o     (pre_sum),
+      .carry_o   (pre_carry)
+    );
+
+    assign pre_d[l] = pre_sum + pre_carry;
   end
 
   if (Lanes == 2) begin : g_prev_two
@@ -262,41 +285,92 @@ module dk_thp_pair
 
   if (Lanes == 2) begin : g_loop_two
 
-    sum_t                 base1;
-    off_t [IdxCount-1:0]  cand1;
-    off_t                 sel1;
+    localparam int unsigned HighWidth = SumWidth - OffShift;
 
-    // lane 0: newest history products inside the loop
-    assign u0 = s3_pre_q[0] - prod_q[0]
-              + off_of(off_b1_idx[idx_q[0]])
-              - off_of(off_n2[fold_of(idx_q[1])])
-              - coef_product(c_q[2], x_q[1]);
+    logic [SumWidth-1:0]                  u0_sum;
+    logic [SumWidth-1:0]                  u0_carry;
+    logic [SumWidth-1:0]                  base1_sum;
+    logic [SumWidth-1:0]                  base1_carry;
+    logic [OffShift:0]                    low1;
+    off_t [IdxCount-1:0]                  cand1;
+    off_t                                 sel1;
+    logic [SumWidth-1:0]                  u0_ops [4];
+    logic [SumWidth-1:0]                  base1_ops [3];
+
+    // lane 0: newest history product inside the loop
+    assign u0_ops[0] = s3_pre_q[0];
+    assign u0_ops[1] = prod_q[0];
+    assign u0_ops[2] = off_of(off_b1_idx[idx_q[0]]);
+    assign u0_ops[3] = off_of(off_n2[fold_of(idx_q[1])]);
+
+    dk_thp_macc #(
+      .Products (1),
+      .Addends  (4),
+      .CWidth   (CWidth),
+      .Width    (SumWidth)
+    ) u_macc0 (
+      .coef_i   (c_q[2]),
+      .code_i   (x_q[1].code),
+      .frac_i   (x_q[1].frac),
+      .half_i   (x_q[1].half),
+      .addend_i (u0_ops),
+      .sum_o    (u0_sum),
+      .carry_o  (u0_carry)
+    );
+
+    assign u0    = u0_sum + u0_carry;
     assign r0    = u0[SumWidth-1:DacShift];
     assign fine0 = fine_of(r0[9:0], u0[DacShift-1:FineShift-1]);
 
     // lane 1: one candidate per fold count of lane 0
-    assign base1 = s3_pre_q[1] - prod_q[1]
-                 - off_of(off_n2[fold_of(idx_q[0])])
-                 - coef_product(c_q[2], x_q[0])
-                 - coef_product(c_q[3], x_q[1]);
+    assign base1_ops[0] = s3_pre_q[1];
+    assign base1_ops[1] = prod_q[1];
+    assign base1_ops[2] = off_of(off_n2[fold_of(idx_q[0])]);
+
+    dk_thp_macc #(
+      .Products (2),
+      .Addends  (3),
+      .CWidth   (CWidth),
+      .Width    (SumWidth)
+    ) u_macc1 (
+      .coef_i   ({c_q[3], c_q[2]}),
+      .code_i   ({x_q[1].code, x_q[0].code}),
+      .frac_i   ({x_q[1].frac, x_q[0].frac}),
+      .half_i   ({x_q[1].half, x_q[0].half}),
+      .addend_i (base1_ops),
+      .sum_o    (base1_sum),
+      .carry_o  (base1_carry)
+    );
+
+    // The candidates take the carry-save high part with the carry out of the
+    // low part, so no full-width add precedes them.
+    assign low1 = {1'b0, base1_sum[OffShift-1:0]} + {1'b0, base1_carry[OffShift-1:0]};
 
     for (genvar t = 0; t < IdxCount; t++) begin : g_cand
-      assign cand1[t] = base1[SumWidth-1:OffShift] + off_b1_idx[t];
+      off_t high_sum;
+      off_t high_carry;
+
+      assign high_sum   = base1_sum[SumWidth-1:OffShift] ^ base1_carry[SumWidth-1:OffShift]
+                        ^ off_b1_idx[t];
+      assign high_carry = {(base1_sum[SumWidth-2:OffShift] & base1_carry[SumWidth-2:OffShift])
+                        | (base1_sum[SumWidth-2:OffShift] & off_b1_idx[t][HighWidth-2:0])
+                        | (base1_carry[SumWidth-2:OffShift] & off_b1_idx[t][HighWidth-2:0]), 1'b0};
+      assign cand1[t]   = high_sum + high_carry + off_t'(low1[OffShift]);
     end
 
     assign sel1 = cand1[r0[13:9]];
 
-    assign x_new   = {fine_of(sel1[12:3], {sel1[2:0], base1[OffShift-1:FineShift-1]}), fine0};
+    assign x_new   = {fine_of(sel1[12:3], {sel1[2:0], low1[OffShift-1:FineShift-1]}), fine0};
     assign idx_new = {sel1[16:12], r0[13:9]};
 
     logic unused_low;
-    assign unused_low = ^{u0[FineShift-2:0], base1[FineShift-2:0]};
+    assign unused_low = ^{u0[FineShift-2:0], low1[FineShift-2:0]};
 
   end else begin : g_loop_one
 
-    assign u0 = s3_pre_q[0] - prod_q[0]
+    assign u0 = s3_pre_q[0] + prod_q[0]
               + off_of(off_b1_idx[idx_q[0]])
-              - off_of(off_n2[fold_of(idx_q[1])]);
+              + off_of(off_n2[fold_of(idx_q[1])]);
     assign r0    = u0[SumWidth-1:DacShift];
     assign fine0 = fine_of(r0[9:0], u0[DacShift-1:FineShift-1]);
 
@@ -310,19 +384,49 @@ module dk_thp_pair
 
   // products of the previous vector's outputs, and the older sums one clock on
   for (genvar j = 0; j < AccTaps; j++) begin : g_acc
+    localparam int unsigned First    = j + Lanes + 1;
+    localparam int unsigned Products = (Lanes == 2 && First < ThpLookTaps) ? 2 : 1;
+
+    logic [Products-1:0][CWidth-1:0] coef;
+    logic [Products-1:0][9:0]        code;
+    logic [Products-1:0][5:0]        frac;
+    logic [Products-1:0]             half;
+    logic [SumWidth-1:0]             none [1];
+    logic [SumWidth-1:0]             prod_sum;
+    logic [SumWidth-1:0]             prod_carry;
+
     if (j + Lanes < AccTaps) begin : g_shift
-      assign acc_d[j] = acc_q[j + Lanes] - prod_q[j + Lanes];
+      assign acc_d[j] = acc_q[j + Lanes] + prod_q[j + Lanes];
     end else begin : g_tail
       assign acc_d[j] = '0;
     end
 
-    if (Lanes == 2 && j + 4 <= ThpLookTaps) begin : g_two
-      assign prod_d[j] = coef_product(c_q[j + 3], x_q[0]) + coef_product(c_q[j + 4], x_q[1]);
-    end else if (Lanes == 2) begin : g_two_tail
-      assign prod_d[j] = coef_product(c_q[j + 3], x_q[0]);
-    end else begin : g_one
-      assign prod_d[j] = coef_product(c_q[j + 2], x_q[0]);
+    // tap First with the newest output, tap First + 1 with the one before
+    for (genvar i = 0; i < Products; i++) begin : g_term
+      assign coef[i] = c_q[First + i];
+      assign code[i] = x_q[i].code;
+      assign frac[i] = x_q[i].frac;
+      assign half[i] = x_q[i].half;
     end
+
+    assign none[0] = '0;
+
+    dk_thp_macc #(
+      .Products (Products),
+      .Addends  (0),
+      .CWidth   (CWidth),
+      .Width    (SumWidth)
+    ) u_macc (
+      .coef_i   (coef),
+      .code_i   (code),
+      .frac_i   (frac),
+      .half_i   (half),
+      .addend_i (none),
+      .sum_o    (prod_sum),
+      .carry_o  (prod_carry)
+    );
+
+    assign prod_d[j] = prod_sum + prod_carry;
   end
 
   logic [Lanes-1:0][DacWidth-1:0] code_new;

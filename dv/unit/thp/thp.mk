@@ -15,7 +15,7 @@ THP_TB     = $(THP_DIR)/tb_thp.cpp $(THP_DIR)/thp_unit_model.cpp \
              $(REPO_ROOT)/dv/model/thp_model.cpp $(REPO_ROOT)/dv/model/thp_ref.cpp
 THP_VFLAGS = --cc --exe --build -j $(THP_JOBS) --top-module dk_thp --assert \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-             +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/wrap -y $(RTL_DIR)/cbus \
+             +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/wrap -y $(RTL_DIR)/cbus -y $(RTL_DIR)/canc \
              -CFLAGS "-O1 -std=c++17 -I$(REPO_ROOT)/dv/model -I$(THP_DIR)"
 
 .PHONY: build-thp test-thp
