@@ -12,12 +12,12 @@ module dk_thp_macc #(
 ) (
   // fed-back values as 64 code + frac + half, code and frac signed
   input  logic [Products-1:0][CWidth-1:0] coef_i,
-  input  logic [Products-1:0][9:0]        code_i,
-  input  logic [Products-1:0][5:0]        frac_i,
+  input  logic [Products-1:0][       9:0] code_i,
+  input  logic [Products-1:0][       5:0] frac_i,
   input  logic [Products-1:0]             half_i,
-  input  logic [Width-1:0]                addend_i [Addends > 0 ? Addends : 1],
-  output logic [Width-1:0]                sum_o,
-  output logic [Width-1:0]                carry_o
+  input  logic [   Width-1:0]             addend_i[Addends > 0 ? Addends : 1],
+  output logic [   Width-1:0]             sum_o,
+  output logic [   Width-1:0]             carry_o
 );
 
   // ==========================================================================
@@ -29,12 +29,12 @@ module dk_thp_macc #(
   // negation ones of a product. The half bit adds the coefficient once more.
   localparam int unsigned CodeDigits = 5;
   localparam int unsigned FracDigits = 3;
-  localparam int unsigned Rows       = CodeDigits + FracDigits + 2;
-  localparam int unsigned Operands   = Products * Rows + Addends;
+  localparam int unsigned Rows = CodeDigits + FracDigits + 2;
+  localparam int unsigned Operands = Products * Rows + Addends;
 
   typedef logic [Width-1:0] row_t;
 
-  row_t ops [Operands];
+  row_t ops[Operands];
 
   function automatic row_t booth_row(input logic [CWidth-1:0] coef, input logic [2:0] bits,
                                      input int unsigned shift);
@@ -61,11 +61,11 @@ module dk_thp_macc #(
     assign frac_ext = {frac_i[p], 1'b0};
 
     for (genvar d = 0; d < CodeDigits; d++) begin : g_code
-      assign ops[p*Rows+d] = booth_row(coef_i[p], code_ext[2*d +: 3], 6 + 2 * d);
+      assign ops[p*Rows+d] = booth_row(coef_i[p], code_ext[2*d+:3], 6 + 2 * d);
     end
 
     for (genvar d = 0; d < FracDigits; d++) begin : g_frac
-      assign ops[p*Rows+CodeDigits+d] = booth_row(coef_i[p], frac_ext[2*d +: 3], 2 * d);
+      assign ops[p*Rows+CodeDigits+d] = booth_row(coef_i[p], frac_ext[2*d+:3], 2 * d);
     end
 
     always_comb begin
@@ -99,18 +99,18 @@ module dk_thp_macc #(
   logic unused_valid;
 
   dk_csa_reduce #(
-    .Operands (Operands),
-    .Width    (Width),
-    .Stages   (0)
+    .Operands(Operands),
+    .Width   (Width),
+    .Stages  (0)
   ) u_reduce (
-    .clk_i     (1'b0),
-    .rst_ni    (1'b1),
-    .clear_i   (1'b0),
-    .valid_i   (1'b1),
-    .operand_i (ops),
-    .valid_o   (unused_valid),
-    .sum_o     (sum_o),
-    .carry_o   (carry_o)
+    .clk_i    (1'b0),
+    .rst_ni   (1'b1),
+    .clear_i  (1'b0),
+    .valid_i  (1'b1),
+    .operand_i(ops),
+    .valid_o  (unused_valid),
+    .sum_o    (sum_o),
+    .carry_o  (carry_o)
   );
 
 endmodule
