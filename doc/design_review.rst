@@ -245,6 +245,31 @@ as first landed found the cases below.
      - A self-test script planted faults in a model copy outside CI.
      - Removed. The mutant table does that job for the design. The ``dk_ckpt`` testbench's own self-test, which plants nine faults in its model standing in for the design, runs in ``make test`` (``test-ckpt-bench``).
      - ``make test``
+   * - C7
+     - moderate
+     - Signals left ``dk_thp``, ``dk_dfe`` and ``dk_timing`` through logic. The precoder set-ready bits were formed from the load stream inputs of the same cycle, the history valid bit and the events of ``dk_thp`` and ``dk_dfe`` were masked with the flush, and the symbol strobe was gated with the reset, so each added logic to a path ending in another unit.
+     - Each leaves from a register. The ``STATUS`` ready bits follow one cycle behind, the events leave unmasked and the register file drops those of the flush cycle, the history lets the flush win over a write in the flush cycle, and the strobe register leaves ungated because every flop it reaches is in reset with it. ``dac_valid_o`` keeps its flush mask, because the flush cycle is known only from ``rate_i`` in the cycle before it.
+     - ``make test-thp`` (every port compared each cycle, ``ready_64``, ``flush``, ``random_mix``), ``status_ready_cycle``
+   * - C8
+     - minor
+     - ``dk_dfe`` had a ``freeze_i`` port that the top level tied to 0, because the freeze reaches the update through the adaptation controls.
+     - Port and logic removed. Nothing in the top level is tied off.
+     - ``make lint``, ``make elab``, ``export_taps_hold``
+   * - C9
+     - serious
+     - A coefficient-bus write to precoder tap 1 was not range-checked, so ``|b1| >= 2`` made the look-ahead precoder unstable until a valid set was loaded.
+     - Tap 1 is limited to ``[-16383, 16383]`` on a bus write, like the load stream's range, and the limited write raises ``load_error`` two cycles after its request.
+     - ``thp_bus_b1_limit``, ``coef_rw``, ``cbus_shadow`` (unit)
+   * - C10
+     - moderate
+     - The partner-side precoder loss was 0.104 dB on the 100 m 10G sets against the test's limit of 0.1 dB, from the 2^-13 rounding of the look-ahead coefficients amplified by 1/N(z).
+     - The look-ahead coefficients carry 16 fraction bits and the pre-fold sum 36 bits in units of 2^-27. The worst pair loses 0.046 dB.
+     - ``partner_loss`` (unit, full and ap)
+   * - C11
+     - moderate
+     - ``dk_thp`` had +34 ps (whole unit) and +98 ps (one pair) of setup slack and ``dk_timing`` +45 ps before placement, too little to survive it.
+     - ``dk_thp`` forms every precoder product as radix-4 Booth rows reduced in carry-save form with one carry-propagate add, holds the products of the previous vector in a register before they join the accumulators, and feeds the lane 1 candidates from the carry-save high part. ``dk_timing`` registers its shifts, ``TIM_LIMIT`` and ``master_i`` one cycle ahead (section 6.2 of the Interface Specification), and the enable and hold only gate the last selects. One pair of ``dk_thp`` has +204 ps (loop +231 ps) and ``dk_timing`` +277 ps. The port cycles of ``dk_thp`` did not move.
+     - ``make syn-thp``, ``make syn-timing``, ``make test-thp``, ``tim_*``
 
 6 Budgets
 =========

@@ -182,7 +182,10 @@ weaknesses found by probes and by reasoning.
        technology mapping. The ap build of every unit and the remaining
        full-build runs were stopped unfinished, so those units have figures
        from ``make syn-<unit>`` only (README) and the ap build has none apart
-       from ``dk_ckpt``.
+       from ``dk_ckpt``. The whole ``dk_thp`` figure predates the 16-bit
+       look-ahead coefficients and the carry-save products. Its one-pair
+       figure from ``make syn-thp`` is current (+204 ps), and a run of the
+       whole ``dk_thp`` in the ap build has not finished.
    * - CI time
      - ``.ci/run`` took 43 minutes on a clean clone on an 8-core machine,
        against about ten minutes asked. The top-level harness builds (about

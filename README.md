@@ -170,10 +170,10 @@ measured each figure is given.
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
 | `dk_ffe` (one pair, with its update logic) | 290,221 | +383 ps | product register to group sum | `make syn-ffe` |
-| `dk_thp` (whole, four pairs) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
-| `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
+| `dk_thp` (whole, four pairs, before the 16-bit look-ahead coefficients and the carry-save products, not run since) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
+| `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
-| `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
+| `dk_timing` | 41,892 | +277 ps | `tim_y_i` to the detector product register | `make syn-timing` |
 | `dk_super` (with the recovery part) | 13,842 | +464 ps | recovery configuration to the full-retrain set output | `make syn-super` |
 | `dk_regs` | 10,145 | +1,239 ps | `ctrl_i` to the coefficient bus request | `make syn-regs` |
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
