@@ -262,8 +262,6 @@ module dk_timing
   // Loop settings, read in c_adc + 22
   // ==========================================================================
 
-  typedef logic signed [SpanWidth-1:0] span_t;
-
   logic [4:0] kp_shift_q;
   logic [4:0] ki_shift_q;
   logic [4:0] ko_shift_q;
@@ -533,6 +531,8 @@ module dk_timing
   // picked once they are known. With the limit L in symbols, the code lies in
   // [-1024 L, 1024 L] exactly when the unwrapped value plus L * 2^22 lies in
   // [0, L * 2^23 + 2^12).
+  typedef logic signed [SpanWidth-1:0] span_t;
+
   span_t               limit_bias;
   logic                phase_top;
   logic [NumPairs-1:0] lost_before;
