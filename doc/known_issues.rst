@@ -62,12 +62,6 @@ list is the authority, and this section groups its entries.
        1 dB on one pair (55 m 10G: NumPy 37.57 to 39.00 dB, bit-exact 38.23
        to 38.89 dB), so a single-run comparison at 0.5 dB cannot be resolved
        with these settings. Each entry gives its figure.
-   * - ``thp_full.partner_loss``, ``thp_ap.partner_loss``
-     - Partner-side loss of the precoder against a double-precision direct
-       form on the 100 m 10G sets: 0.104 dB (full) and 0.101 dB (ap) on the
-       worst pair, against the test's limit of 0.1 dB (``make test-thp``).
-       The rest is the 2^-13 rounding of the look-ahead coefficients through
-       1/N(z); 16 fraction bits would bring it to about 0.04 dB.
 
 3 Missed targets and open weaknesses
 ====================================
@@ -113,21 +107,11 @@ weaknesses found by probes and by reasoning.
        (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 vectors with
        the test settings). In slave mode a frequency offset is not tracked in
        that time, and the loop starts with the phase error it built up.
-   * - Combinational paths between units
-     - The outputs of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_rxcond``,
-       ``dk_echo``, ``dk_next``, ``dk_ffe`` and ``dk_slicer`` leave from
-       registers. In ``dk_thp``, ``dk_dfe`` and ``dk_timing`` some outputs
-       are still formed by gates from registers: ``tx_ready_o``,
-       ``ld_ready_o``, ``dac_valid_o``, ``hist_valid_o``, ``set_ready_o``
-       and ``evt_o`` of ``dk_thp``, ``sat_evt_o`` of ``dk_dfe`` and
-       ``ctrl_o`` of ``dk_timing``. The update saturation of the echo and
-       NEXT cancellers now passes one more OR gate before its register, and
-       no ``make synth`` run of ``dk_echo`` or ``dk_next`` has timed it.
-   * - Precoder tap 1 over the bus
-     - A coefficient-bus write to precoder tap 1 is not range-checked, as the
-       Interface Specification states. A value with ``|b1| >= 2`` makes N(z)
-       unstable and the precoder output meaningless until a valid set is
-       loaded.
+   * - Echo and NEXT update saturation timing
+     - Every signal that goes from one unit to another leaves its unit from
+       a register. The update saturation of the echo and NEXT cancellers
+       passes one more OR gate before its register than before, and no
+       ``make synth`` run of ``dk_echo`` or ``dk_next`` has timed it.
    * - Register reset values
      - The adaptive tests program their own step shifts and schedule
        timers, which differ from the reset values: CANC_Q 6, CANC_T 12,
@@ -199,7 +183,10 @@ weaknesses found by probes and by reasoning.
        technology mapping. The ap build of every unit and the remaining
        full-build runs were stopped unfinished, so those units have figures
        from ``make syn-<unit>`` only (README) and the ap build has none apart
-       from ``dk_ckpt``.
+       from ``dk_ckpt``. The whole ``dk_thp`` figure predates the 16-bit
+       look-ahead coefficients and the carry-save products. Its one-pair
+       figure from ``make syn-thp`` is current (+204 ps), and a run of the
+       whole ``dk_thp`` in the ap build has not finished.
    * - CI time
      - ``.ci/run`` took 43 minutes on a clean clone on an 8-core machine,
        against about ten minutes asked. The top-level harness builds (about

@@ -59,9 +59,9 @@ module dk_stats
   // Flush mask
   // ==========================================================================
 
-  // Receive, update and timing events leave their units from registers
-  // without the flush mask, which is applied here because no such event is
-  // reported in the flush cycle.
+  // Receive, update, timing and transmit events leave their units from
+  // registers without the flush mask, which is applied here because no such
+  // event is reported in the flush cycle.
   cond_evt_t [NumPairs-1:0] cond_evt;
   logic      [NumPairs-1:0] echo_sat;
   logic      [NumPairs-1:0] next_sat;
@@ -69,6 +69,7 @@ module dk_stats
   logic      [NumPairs-1:0] dfe_sat;
   logic      [NumPairs-1:0] tloss_evt;
   logic                     tim_sat;
+  tx_evt_t                  tx_evt;
   logic      [NumPairs-1:0] pair_sat;
 
   always_comb begin
@@ -84,6 +85,7 @@ module dk_stats
   assign dfe_sat   = flush_i ? '0 : dfe_sat_i;
   assign tloss_evt = flush_i ? '0 : tloss_evt_i;
   assign tim_sat   = tim_sat_i && !flush_i;
+  assign tx_evt    = flush_i ? '0 : tx_evt_i;
 
   // ==========================================================================
   // Interrupts
@@ -102,9 +104,9 @@ module dk_stats
       irq_event[IrqAdcMissing] |= cond_evt[p].adc_missing;
       irq_event[IrqAdcOffstrobe] |= cond_evt[p].adc_offstrobe;
     end
-    irq_event[IrqUnderrun]       = tx_evt_i.underrun;
-    irq_event[IrqLoadError]      = tx_evt_i.load_error;
-    irq_event[IrqThpIncomplete]  = tx_evt_i.incomplete;
+    irq_event[IrqUnderrun]       = tx_evt.underrun;
+    irq_event[IrqLoadError]      = tx_evt.load_error;
+    irq_event[IrqThpIncomplete]  = tx_evt.incomplete;
     irq_event[IrqRateRefused]    = rate_refused_i;
     irq_event[IrqTimingLoss]     = |tloss_evt;
     irq_event[IrqSaturation]     = |pair_sat || tim_sat;
@@ -159,7 +161,7 @@ module dk_stats
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .clear_i(clear && (addr_i == AddrUnderrunCnt)),
-    .event_i(tx_evt_i.underrun),
+    .event_i(tx_evt.underrun),
     .count_o(underrun_count)
   );
 
@@ -169,7 +171,7 @@ module dk_stats
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .clear_i(clear && (addr_i == AddrLoadErrCnt)),
-    .event_i(tx_evt_i.load_error),
+    .event_i(tx_evt.load_error),
     .count_o(load_error_count)
   );
 

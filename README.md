@@ -142,7 +142,7 @@ through the same schedule on the same channel.
 | Same, with impulse bursts during adaptation (`adapt_impulse`) | 50.8 dB | at least 45 dB | `make test` |
 | Canceller drift on a channel whose FFE response is negative relative to its cursor, one million DATA vectors (`adapt_drift`) | residual rose from 49.1 to 51.5 dB to 53.3 to 57.5 dB, SNR held | residual not 1 dB lower, SNR not 0.5 dB lower | `make test-long` |
 | Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms, FFE centroid unmoved | at most 25 % of the wander | `make test-long` |
-| Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.104 dB full, 0.101 dB ap (was 0.4 to 0.5 dB) | test limit 0.1 dB | `make test-thp` (known failure) |
+| Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.046 dB full and ap | test limit 0.1 dB | `make test-thp` |
 | Timing loop end offset from the channel's sampling phase (`tim_converge`, `tim_converge_slave`) | at most 0.13 codes | at most 2 codes | `make test` |
 | Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % |
 | MSE 10,000 symbols after a full-scale 2,000-symbol burst on one pair, no retrain request (`burst_recovery`, `burst_recovery_valid`, full and ap) | -0.08 to +0.14 dB from its value before the burst | within 0.5 dB | `make test` |
@@ -172,10 +172,10 @@ measured each figure is given.
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
 | `dk_ffe` (one pair, with its update logic) | 289,144 | +311 ps | step shift register to a coefficient register | `make syn-ffe` |
-| `dk_thp` (whole, four pairs) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
-| `dk_thp_pair` (one pair's precoder) | 219,333 | +98 ps | `x_q` to the look-ahead accumulator | `make syn-thp` |
+| `dk_thp` (whole, four pairs, before the 16-bit look-ahead coefficients and the carry-save products, not run since) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
+| `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
-| `dk_timing` | 41,089 | +45 ps | `cfg_i` (offset shift) to the timing-loss register | `make syn-timing` |
+| `dk_timing` | 41,892 | +277 ps | `tim_y_i` to the detector product register | `make syn-timing` |
 | `dk_super` (with the recovery part) | 14,400 | +814 ps | recovery configuration to the probation timer | `make syn-super` |
 | `dk_regs` | 10,647 | +1,377 ps | `mse_i` through the SNR margin to the read data register | `make syn-regs` |
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
