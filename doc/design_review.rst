@@ -281,6 +281,16 @@ design found C7 and C8.
      - ``dk_thp`` had +34 ps (whole unit) and +98 ps (one pair) of setup slack and ``dk_timing`` +45 ps before placement, too little to survive it.
      - ``dk_thp`` forms every precoder product as radix-4 Booth rows reduced in carry-save form with one carry-propagate add, holds the products of the previous vector in a register before they join the accumulators, and feeds the lane 1 candidates from the carry-save high part. ``dk_timing`` registers its shifts, ``TIM_LIMIT`` and ``master_i`` one cycle ahead (section 6.2 of the Interface Specification), and the enable and hold only gate the last selects. One pair of ``dk_thp`` has +204 ps (loop +231 ps) and ``dk_timing`` +277 ps. The port cycles of ``dk_thp`` did not move.
      - ``make syn-thp``, ``make syn-timing``, ``make test-thp``, ``tim_*``
+   * - C14
+     - minor
+     - The ``rb_empty`` path of ``dk_ckpt`` (a rollback started with no VALID
+       bank) was reached only by unit testbenches.
+     - None needed. The supervisor issues ``rb_start`` only with a VALID bank,
+       and only ``invalidate``, issued on the exit to IDLE, empties a VALID
+       bank, so the path cannot be reached from the ports. It stays as a
+       defensive outcome of section 14.6.
+     - ``test-ckpt`` and ``test-super`` (the path itself),
+       ``recov_rollback_flush`` (the nearest top-level case)
 
 6 Budgets
 =========
