@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test mutants synth syn-thp clean
+.PHONY: all lint elab test coverage mutants synth syn-thp clean
 
 all: lint elab test
 
@@ -48,6 +48,19 @@ elab-%:
 # unit tests first, then the top-level suite, whose runner prints the last line
 test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench
 	@$(MAKE) --no-print-directory test-top
+
+# ============================================================================
+# Coverage: the suite once on coverage builds, then the figures
+# ============================================================================
+
+COV_DATA := $(abspath $(BUILD_DIR))/cov_data
+
+coverage:
+	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)
+	@status=0; \
+	  DK_COV_DIR=$(COV_DATA) $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	  python3 dv/cov/report.py --data $(COV_DATA) || status=1; \
+	  exit $$status
 
 # ============================================================================
 # Mutants: deliberate test bugs, each applied to a copy of rtl/

@@ -75,6 +75,13 @@ table="$work/table.tsv"
 # other copy.
 export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$work}"
 
+# The copies build without coverage and write no coverage data. The baseline
+# harnesses of BUILD_DIR keep the caller's COVERAGE setting, so they are
+# shared with the suite.
+base_coverage="${COVERAGE:-0}"
+export COVERAGE=0
+unset DK_COV_DIR
+
 # ---- shadow repository: own rtl/, everything else linked
 make_shadow() {
   local shadow="$1"
@@ -97,7 +104,10 @@ make_shadow() {
   fi
 }
 
-# ---- apply one row; returns 1 when the line does not hold the old text
+# ---- apply one row; prints the line it was applied to, returns 1 when no
+# line holds the old text
+# A row whose line moved follows its text when exactly one line of the file
+# holds it, so edits elsewhere in the file do not stale the row.
 apply_row() {
   local shadow="$1" file="$2" line="$3" old="$4" new="$5"
   python3 - "$shadow/$file" "$line" "$old" "$new" <<'PY'
@@ -108,13 +118,17 @@ try:
         lines = handle.readlines()
 except OSError:
     sys.exit(1)
-if number < 1 or number > len(lines) or lines[number - 1].strip() != old:
-    sys.exit(1)
+if not (1 <= number <= len(lines) and lines[number - 1].strip() == old):
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
 text = lines[number - 1]
 indent = text[: len(text) - len(text.lstrip())]
 lines[number - 1] = indent + new + "\n"
 with open(path, "w") as handle:
     handle.writelines(lines)
+print(number)
 PY
 }
 
@@ -177,7 +191,7 @@ run_target() {
     top-*:*)
       local build="${target%%:*}" test="${target#*:}"
       build="${build#top-}"
-      if ! timeout "$limit" make -C "$shadow" -f dv/tb/tb.mk BUILD_DIR="$shadow/build" \
+      if ! timeout "$limit" make -C "$shadow" -f dv/tb/tb.mk BUILD_DIR="$shadow/build" COVERAGE=0 \
            TB_OPT="$cflags_opt" "$shadow/build/top_$build/Vtb" > "$log" 2>&1; then
         echo build-error
         return
@@ -190,13 +204,13 @@ run_target() {
     *)
       local unit="${target#test-}"
       if make -C "$shadow" -n "build-$unit" > /dev/null 2>&1; then
-        if ! timeout "$limit" make -C "$shadow" "build-$unit" BUILD_DIR="$shadow/build" \
+        if ! timeout "$limit" make -C "$shadow" "build-$unit" BUILD_DIR="$shadow/build" COVERAGE=0 \
              RTL_DIR="$shadow/rtl" > "$log" 2>&1; then
           echo build-error
           return
         fi
       fi
-      timeout "$limit" make -C "$shadow" "$target" BUILD_DIR="$shadow/build" \
+      timeout "$limit" make -C "$shadow" "$target" BUILD_DIR="$shadow/build" COVERAGE=0 \
         RTL_DIR="$shadow/rtl" >> "$log" 2>&1
       ;;
   esac
@@ -227,11 +241,12 @@ for target in $targets; do
       top_tests+=("${target#*:}")
       if [ -z "${built[$build]:-}" ]; then
         if [ -z "$base_build" ]; then
-          make -C "$work/base" -f dv/tb/tb.mk BUILD_DIR="$work/base/build" TB_OPT="$cflags_opt" \
+          make -C "$work/base" -f dv/tb/tb.mk BUILD_DIR="$work/base/build" TB_OPT="$cflags_opt" COVERAGE=0 \
             "$work/base/build/top_$build/Vtb" > "$work/base-top_$build.log" 2>&1
           built[$build]=$?
         else
-          make -C "$repo" -f dv/tb/tb.mk BUILD_DIR="$base_build" "$base_build/top_$build/Vtb" \
+          make -C "$repo" -f dv/tb/tb.mk BUILD_DIR="$base_build" COVERAGE="$base_coverage" \
+            "$base_build/top_$build/Vtb" \
             > "$work/base-top_$build.log" 2>&1
           built[$build]=$?
           mkdir -p "$work/base/build/top_$build"
@@ -269,11 +284,18 @@ run_row() {
   local id="$1" file="$2" line="$3" old="$4" new="$5" target="$6"
   local shadow="$work/$id"
   [ -n "$id" ] || return
+  local at moved="" verdict cpu
   make_shadow "$shadow"
-  if ! apply_row "$shadow" "$file" "$line" "$old" "$new"; then
+  if ! at="$(apply_row "$shadow" "$file" "$line" "$old" "$new")"; then
     echo "$id stale ($file:$line)"
   else
-    echo "$id $(run_target "$shadow" "$target" "$work/$id.log" "$file") ($file:$line)"
+    [ "$at" != "$line" ] && moved=", moved from line $line"
+    verdict="$(run_target "$shadow" "$target" "$work/$id.log" "$file")"
+    # CPU time of the row, its builds and tests included
+    times > "$work/$id.times"
+    cpu="$(awk 'function s(t,  m) { m = t; sub(/m.*/, "", m); sub(/^[0-9]+m/, "", t); sub(/s$/, "", t); return m * 60 + t }
+                NR == 2 { printf "%.0f", s($1) + s($2) }' "$work/$id.times")"
+    echo "$id $verdict ($file:$at$moved, $cpu CPU s)"
   fi
   rm -rf "$shadow"
 }

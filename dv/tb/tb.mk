@@ -28,7 +28,7 @@ endif
 TB_MODEL_SRCS := $(if $(MODEL_SRCS),$(foreach s,$(MODEL_SRCS),$(if $(filter /%,$(s)),$(s),$(TB_ROOT)/$(s))),$(wildcard $(TB_ROOT)/dv/model/*.cpp))
 
 TB_SRCS := $(wildcard $(TB_DIR)/*.cpp)
-TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(TB_ROOT)/dv/model/*.h) $(wildcard $(TB_ROOT)/dv/unit/ckpt/*.h) \
+TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(TB_ROOT)/dv/cov/dk_cov.h $(wildcard $(TB_ROOT)/dv/model/*.h) $(wildcard $(TB_ROOT)/dv/unit/ckpt/*.h) \
            $(TB_ROOT)/include/dk_regs.h
 
 # ccache, when present, keeps the harness and unchanged modules across
@@ -39,6 +39,13 @@ TB_OPT       ?= -O2
 
 # Generated files are compiled one by one instead of in groups, so a change in
 # one module recompiles only its own files and ccache serves the rest.
+# COVERAGE=1 adds line and cover point coverage and the cover points of
+# dv/cov. Each run then writes its own data file into DK_COV_DIR.
+COVERAGE     ?= 0
+TB_COV_SRCS  := $(wildcard $(TB_ROOT)/dv/cov/*.sv)
+TB_COV_ARGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+TB_FLAGS_ID  := coverage=$(COVERAGE) opt=$(TB_OPT)
+
 TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j $(TB_VJOBS) --output-groups 0 \
                 -Wno-fatal -Wno-lint -Wno-style \
                 --assert --x-assign unique --x-initial unique \
@@ -46,13 +53,18 @@ TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j $(TB_VJO
 
 # build name, ApBuild value
 define TB_BUILD_RULE
-$(TB_BUILD)/top_$(1)/Vtb: $(TB_RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_DIR)/tb.mk
+$(TB_BUILD)/top_$(1)/flags: FORCE
+	@mkdir -p $$(@D)
+	@echo '$(TB_FLAGS_ID)' | cmp -s - $$@ || echo '$(TB_FLAGS_ID)' > $$@
+
+$(TB_BUILD)/top_$(1)/Vtb: $(TB_RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_DIR)/tb.mk \
+                          $(TB_BUILD)/top_$(1)/flags $(if $(filter 1,$(COVERAGE)),$(TB_COV_SRCS))
 	@mkdir -p $(TB_BUILD)/top_$(1)
 	@rm -f $$@
 	@echo "verilator: top_$(1)"
 	@cd $(TB_ROOT) && $(TB_VERILATOR) -GApBuild=$(2) --Mdir $(TB_BUILD)/top_$(1) \
-	  -CFLAGS "$(TB_OPT) -I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
-	  $(TB_RTL_ARGS) $(TB_SRCS) $(TB_MODEL_SRCS) > $(TB_BUILD)/top_$(1).log 2>&1 \
+	  -CFLAGS "$(TB_OPT) -I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/cov -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
+	  $(TB_COV_ARGS) $(TB_RTL_ARGS) $(if $(filter 1,$(COVERAGE)),$(TB_COV_SRCS)) $(TB_SRCS) $(TB_MODEL_SRCS) > $(TB_BUILD)/top_$(1).log 2>&1 \
 	  || (tail -n 60 $(TB_BUILD)/top_$(1).log; exit 1)
 endef
 
@@ -66,7 +78,7 @@ $(eval $(call TB_BUILD_RULE,ap,1))
 TB_JOBS   ?= $(shell nproc)
 TB_RUNNER := python3 $(TB_ROOT)/dv/tests/run_tests.py --build-dir $(TB_BUILD) --jobs $(TB_JOBS)
 
-.PHONY: tb-build test-top test-long
+.PHONY: tb-build test-top test-long FORCE
 
 tb-build: $(TB_BUILD)/top_full/Vtb $(TB_BUILD)/top_ap/Vtb
 

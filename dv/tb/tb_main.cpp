@@ -7,6 +7,7 @@
 #include <cstring>
 #include <string>
 
+#include "dk_cov.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -15,6 +16,15 @@ static const char* plusarg(int argc, char** argv, const char* name) {
   for (int i = 1; i < argc; ++i)
     if (argv[i][0] == '+' && std::strncmp(argv[i] + 1, name, len) == 0 && argv[i][1 + len] == '=') return argv[i] + 2 + len;
   return nullptr;
+}
+
+// A failing check leaves through std::exit with the design still alive, so its
+// coverage is written from an exit handler.
+static VerilatedContext* coverage_context = nullptr;
+
+static void write_coverage() {
+  dk_cov_write(coverage_context, "top");
+  coverage_context = nullptr;
 }
 
 int main(int argc, char** argv) {
@@ -53,7 +63,10 @@ int main(int argc, char** argv) {
   std::printf("TEST %s build %s seed %llu\n", options.test.c_str(), tb::kApBuild ? "ap" : "full",
               static_cast<unsigned long long>(options.seed));
   tb::Bench bench(options, context.get());
+  coverage_context = context.get();
+  std::atexit(write_coverage);
   it->second(bench);
+  write_coverage();
   std::printf("CYCLES %s %llu\n", options.test.c_str(), static_cast<unsigned long long>(bench.cycle));
   std::printf("RESULT PASS %s\n", options.test.c_str());
   return 0;

@@ -7,6 +7,7 @@ import argparse
 import os
 import subprocess
 import sys
+import tempfile
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -15,16 +16,24 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 
 # ============================================================================
-# Test list: name, build, seed, timeout in seconds
+# Test list: name, build, seed, timeout in seconds, longer run
 # ============================================================================
+
+# Adaptation from zero runs in make test on one channel length per rate and
+# build. The other lengths run in make test-long, both at the length of
+# make test and longer.
+ADAPT_KEPT = {("full", "10g"): 30, ("full", "5g"): 55, ("full", "2g5"): 100, ("ap", "5g"): 30, ("ap", "2g5"): 100}
+
 
 def test_list(long_run=False):
     tests = []
 
-    def add(name, build="full", seed=1, timeout=300, long_only=False):
-        if long_only and not long_run:
+    def add(name, build="full", seed=1, timeout=300, long_only=False, moved=False):
+        if (long_only or moved) and not long_run:
             return
-        tests.append((name, build, seed, timeout))
+        tests.append((name, build, seed, timeout, long_run))
+        if moved:
+            tests.append((name, build, seed, timeout, False))
 
     for length in (30, 55, 100):
         add(f"data_{length}m_10g", seed=10 + length)
@@ -101,7 +110,7 @@ def test_list(long_run=False):
                 timeout = 1200 if rate == "2g5" else 600
                 for noise in ("", "_noisy"):
                     add(f"adapt_{length}m_{rate}{noise}{suffix}", build=build, seed=length + 13,
-                        timeout=timeout)
+                        timeout=timeout, moved=ADAPT_KEPT[(build, rate)] != length)
     for name in ("adapt_impulse", "adapt_dfe_boundary", "adapt_rate_change"):
         add(name, seed=12, timeout=900)
         add(name + "_ap", build="ap", seed=12, timeout=900)
@@ -126,24 +135,42 @@ def read_known_fail():
 # Running
 # ============================================================================
 
+def run_timed(cmd, timeout):
+    """Runs cmd, returns its output, exit code (None on timeout) and CPU seconds."""
+    with tempfile.TemporaryFile(mode="w+") as out:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, text=True)
+        deadline = time.time() + timeout
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                proc.kill()
+                timed_out = True
+            time.sleep(0.2)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        output = out.read()
+    code = None if timed_out else proc.returncode
+    return output, code, usage.ru_utime + usage.ru_stime
+
+
 def run_one(build_dir, test, long_run):
-    name, build, seed, timeout = test
+    name, build, seed, timeout, longer = test
+    label = name if longer == long_run else name + ".short"
     exe = os.path.join(build_dir, f"top_{build}", "Vtb")
-    if long_run:
+    if longer:
         timeout *= 10
     if not os.path.exists(exe):
-        return name, build, False, f"no {build} build at {exe}", [], 0.0
+        return label, name, build, False, f"no {build} build at {exe}", [], 0.0, 0.0
     cmd = [exe, f"+test={name}", f"+seed={seed}", f"+cases={CASES}",
            "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-    if long_run:
+    if longer:
         cmd.append("+long")
     start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = proc.stdout + proc.stderr
-        code = proc.returncode
-    except subprocess.TimeoutExpired as e:
-        output = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
+    output, code, cpu = run_timed(cmd, timeout)
+    if code is None:
         output += f"\nRESULT FAIL {name}: timeout after {timeout} s"
         code = -1
     elapsed = time.time() - start
@@ -160,9 +187,9 @@ def run_one(build_dir, test, long_run):
             reason = f"exit code {code}: " + " | ".join(tail)
     log_dir = os.path.join(build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
-    with open(os.path.join(log_dir, f"{name}.log"), "w") as f:
+    with open(os.path.join(log_dir, f"{label}.log"), "w") as f:
         f.write(" ".join(cmd) + "\n" + output)
-    return name, build, passed, reason, figures, elapsed
+    return label, name, build, passed, reason, figures, elapsed, cpu
 
 
 def main():
@@ -184,11 +211,13 @@ def main():
     known = read_known_fail()
 
     passed = failed = xfail = 0
+    cpu_total = 0.0
     figure_lines = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, args.build_dir, t, args.long) for t in tests]
         for future in futures:
-            name, build, ok, reason, figures, elapsed = future.result()
+            label, name, build, ok, reason, figures, elapsed, cpu = future.result()
+            cpu_total += cpu
             listed = name in known
             if ok and not listed:
                 status = "PASS"
@@ -202,7 +231,7 @@ def main():
             else:
                 status = "FAIL"
                 failed += 1
-            line = f"{status:<6} {name:<28} {build:<4} {elapsed:6.1f} s"
+            line = f"{status:<6} {label:<28} {build:<4} {elapsed:6.1f} s wall {cpu:6.1f} s cpu"
             if not ok:
                 line += f"  {reason}"
             print(line, flush=True)
@@ -214,6 +243,7 @@ def main():
         print(line)
     print()
     print(f"{xfail} known failures")
+    print(f"{cpu_total / 60:.1f} CPU minutes in {len(tests)} tests")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -14,10 +14,17 @@ CKPT_JOBS   ?= 2
 CKPT_RTL    = $(RTL_DIR)/pkg/dk_pkg.sv $(wildcard $(RTL_DIR)/ckpt/dk_ckpt_pkg.sv) \
               $(filter-out $(RTL_DIR)/ckpt/dk_ckpt_pkg.sv,$(sort $(wildcard $(RTL_DIR)/ckpt/*.sv)))
 CKPT_TB     = $(CKPT_DIR)/tb_ckpt.cpp $(CKPT_DIR)/ckpt_unit_model.cpp
+
+# COVERAGE=1 adds line and cover point coverage, and each case writes its
+# own data file into DK_COV_DIR
+COVERAGE      ?= 0
+CKPT_COV      = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+CKPT_COV_SRCS = $(if $(filter 1,$(COVERAGE)),$(REPO_ROOT)/dv/cov/dk_cov_arb.sv)
+
 CKPT_VFLAGS = --cc --exe --build -j $(CKPT_JOBS) --top-module dk_ckpt --assert \
               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
               +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/wrap -y $(RTL_DIR)/cbus \
-              -CFLAGS "-O1 -std=c++17 -I$(CKPT_DIR)"
+              -CFLAGS "-O1 -std=c++17 -I$(REPO_ROOT)/dv/cov -I$(CKPT_DIR)" $(CKPT_COV)
 
 .PHONY: build-ckpt test-ckpt test-ckpt-bench
 
@@ -25,9 +32,9 @@ build-ckpt:
 	@test -f $(RTL_DIR)/ckpt/dk_ckpt.sv || { echo "missing $(RTL_DIR)/ckpt/dk_ckpt.sv"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/ckpt_full $(BUILD_DIR)/ckpt_ap
 	$(VERILATOR) $(CKPT_VFLAGS) -GApBuild=0 -CFLAGS -DCKPT_AP_BUILD=0 \
-	  --Mdir $(BUILD_DIR)/ckpt_full $(CKPT_RTL) $(CKPT_TB)
+	  --Mdir $(BUILD_DIR)/ckpt_full $(CKPT_RTL) $(CKPT_COV_SRCS) $(CKPT_TB)
 	$(VERILATOR) $(CKPT_VFLAGS) -GApBuild=1 -CFLAGS -DCKPT_AP_BUILD=1 \
-	  --Mdir $(BUILD_DIR)/ckpt_ap $(CKPT_RTL) $(CKPT_TB)
+	  --Mdir $(BUILD_DIR)/ckpt_ap $(CKPT_RTL) $(CKPT_COV_SRCS) $(CKPT_TB)
 
 test-ckpt: build-ckpt
 	$(PYTHON) $(CKPT_DIR)/run_ckpt.py --known $(REPO_ROOT)/dv/tests/known_fail.txt \

@@ -19,6 +19,7 @@
 #ifndef CKPT_SELF_TEST
 #include "Vdk_ckpt.h"
 #include "verilated.h"
+#include "dk_cov.h"
 #endif
 
 #ifndef CKPT_AP_BUILD
@@ -285,6 +286,8 @@ void wide_set(VlWide<N>& value, int lo, int width, uint64_t field) {
 
 class DesignPort {
  public:
+  ~DesignPort() { dk_cov_write(ctx_.get(), "ckpt"); }
+
   DesignPort(uint64_t seed, int argc, char** argv) {
     ctx_ = std::make_unique<VerilatedContext>();
     ctx_->commandArgs(argc, argv);

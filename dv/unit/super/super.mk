@@ -14,10 +14,17 @@ SUPER_FAULTS := 21
 
 SUPER_RTL    = $(RTL_DIR)/pkg/dk_pkg.sv $(RTL_DIR)/super/dk_recov.sv
 SUPER_TB     = $(SUPER_DIR)/tb_super.cpp
+
+# COVERAGE=1 adds line and cover point coverage, and each case writes its
+# own data file into DK_COV_DIR
+COVERAGE       ?= 0
+SUPER_COV      = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+SUPER_COV_SRCS = $(if $(filter 1,$(COVERAGE)),$(REPO_ROOT)/dv/cov/dk_cov_recov.sv)
+
 SUPER_VFLAGS = --cc --exe --build -j $(SUPER_JOBS) --top-module dk_recov --assert \
                --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/super \
-               -CFLAGS "-O1 -std=c++17 -I$(SUPER_DIR)"
+               -CFLAGS "-O1 -std=c++17 -I$(REPO_ROOT)/dv/cov -I$(SUPER_DIR)" $(SUPER_COV)
 
 .PHONY: build-super test-super test-super-bench
 
@@ -25,9 +32,9 @@ build-super:
 	@test -f $(RTL_DIR)/super/dk_recov.sv || { echo "missing $(RTL_DIR)/super/dk_recov.sv"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/super_full $(BUILD_DIR)/super_ap
 	$(VERILATOR) $(SUPER_VFLAGS) -GApBuild=0 -CFLAGS -DSUPER_AP_BUILD=0 \
-	  --Mdir $(BUILD_DIR)/super_full $(SUPER_RTL) $(SUPER_TB)
+	  --Mdir $(BUILD_DIR)/super_full $(SUPER_RTL) $(SUPER_COV_SRCS) $(SUPER_TB)
 	$(VERILATOR) $(SUPER_VFLAGS) -GApBuild=1 -CFLAGS -DSUPER_AP_BUILD=1 \
-	  --Mdir $(BUILD_DIR)/super_ap $(SUPER_RTL) $(SUPER_TB)
+	  --Mdir $(BUILD_DIR)/super_ap $(SUPER_RTL) $(SUPER_COV_SRCS) $(SUPER_TB)
 
 test-super: build-super
 	$(PYTHON) $(SUPER_DIR)/run_super.py --known $(REPO_ROOT)/dv/tests/known_fail.txt \

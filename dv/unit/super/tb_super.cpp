@@ -18,6 +18,7 @@
 #ifndef SUPER_SELF_TEST
 #include "Vdk_recov.h"
 #include "verilated.h"
+#include "dk_cov.h"
 #endif
 
 #ifndef SUPER_AP_BUILD
@@ -271,6 +272,8 @@ uint64_t wide_get(const VlWide<N>& value, int lo, int width) {
 
 class DesignPort {
  public:
+  ~DesignPort() { dk_cov_write(ctx_.get(), "super"); }
+
   DesignPort(uint64_t seed, int argc, char** argv) {
     ctx_ = std::make_unique<VerilatedContext>();
     ctx_->commandArgs(argc, argv);

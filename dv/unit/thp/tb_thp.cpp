@@ -24,6 +24,7 @@
 #else
 #include "Vdk_thp.h"
 #include "verilated.h"
+#include "dk_cov.h"
 #endif
 
 #ifndef THP_AP_BUILD
@@ -160,6 +161,8 @@ using Taps = std::vector<int16_t>;   // 48 entries, Taps[k-1] = Bk
 
 class DesignPort {
  public:
+  ~DesignPort() { dk_cov_write(ctx_.get(), "thp"); }
+
   DesignPort(uint64_t seed, int argc, char** argv) {
     ctx_ = std::make_unique<VerilatedContext>();
     ctx_->commandArgs(argc, argv);

@@ -13,10 +13,17 @@ THP_JOBS   ?= 2
 THP_RTL    = $(RTL_DIR)/pkg/dk_pkg.sv $(sort $(wildcard $(RTL_DIR)/thp/*.sv))
 THP_TB     = $(THP_DIR)/tb_thp.cpp $(THP_DIR)/thp_unit_model.cpp \
              $(REPO_ROOT)/dv/model/thp_model.cpp $(REPO_ROOT)/dv/model/thp_ref.cpp
+
+# COVERAGE=1 adds line and cover point coverage, and each case writes its
+# own data file into DK_COV_DIR
+COVERAGE     ?= 0
+THP_COV      = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+THP_COV_SRCS = $(if $(filter 1,$(COVERAGE)),$(REPO_ROOT)/dv/cov/dk_cov_shadow.sv $(REPO_ROOT)/dv/cov/dk_cov_fold.sv)
+
 THP_VFLAGS = --cc --exe --build -j $(THP_JOBS) --top-module dk_thp --assert \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
              +incdir+$(RTL_DIR)/pkg -y $(RTL_DIR)/wrap -y $(RTL_DIR)/cbus \
-             -CFLAGS "-O1 -std=c++17 -I$(REPO_ROOT)/dv/model -I$(THP_DIR)"
+             -CFLAGS "-O1 -std=c++17 -I$(REPO_ROOT)/dv/model -I$(REPO_ROOT)/dv/cov -I$(THP_DIR)" $(THP_COV)
 
 .PHONY: build-thp test-thp
 
@@ -24,9 +31,9 @@ build-thp:
 	@test -f $(RTL_DIR)/thp/dk_thp.sv || { echo "missing $(RTL_DIR)/thp/dk_thp.sv"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/thp_full $(BUILD_DIR)/thp_ap
 	$(VERILATOR) $(THP_VFLAGS) -GApBuild=0 -CFLAGS -DTHP_AP_BUILD=0 \
-	  --Mdir $(BUILD_DIR)/thp_full $(THP_RTL) $(THP_TB)
+	  --Mdir $(BUILD_DIR)/thp_full $(THP_RTL) $(THP_COV_SRCS) $(THP_TB)
 	$(VERILATOR) $(THP_VFLAGS) -GApBuild=1 -CFLAGS -DTHP_AP_BUILD=1 \
-	  --Mdir $(BUILD_DIR)/thp_ap $(THP_RTL) $(THP_TB)
+	  --Mdir $(BUILD_DIR)/thp_ap $(THP_RTL) $(THP_COV_SRCS) $(THP_TB)
 
 test-thp: build-thp
 	$(PYTHON) $(THP_DIR)/run_thp.py --known $(REPO_ROOT)/dv/tests/known_fail.txt \
