@@ -29,7 +29,7 @@ def read_points(paths):
                 end = line.rindex("'")
                 fields = dict(item.split("\x02", 1) for item in line[3:end].split("\x01") if "\x02" in item)
                 count = int(line[end + 1:])
-                name = os.path.relpath(os.path.realpath(fields.get("f", "")), ROOT)
+                name = os.path.relpath(os.path.realpath(os.path.join(ROOT, fields.get("f", ""))), ROOT)
                 page = fields.get("page", "").split("/")[0]
                 numbers = []
                 for part in fields.get("S", fields.get("l", "0")).split(","):

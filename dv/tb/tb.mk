@@ -32,7 +32,9 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(TB_ROOT)/dv/cov/dk_cov.h $(wildcard $(TB_
            $(TB_ROOT)/include/dk_regs.h
 
 # ccache, when present, keeps the harness and unchanged modules across
-# mutant builds
+# mutant builds. TB_OPT applies to the per-cycle code and the harness only.
+# The construction code of the model stays unoptimized, because at -O2 its
+# coverage point tables took minutes per file to compile.
 TB_OBJCACHE  := $(shell command -v ccache 2>/dev/null)
 TB_VJOBS     ?= 2
 TB_OPT       ?= -O2
@@ -63,7 +65,8 @@ $(TB_BUILD)/top_$(1)/Vtb: $(TB_RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) 
 	@rm -f $$@
 	@echo "verilator: top_$(1)"
 	@cd $(TB_ROOT) && $(TB_VERILATOR) -GApBuild=$(2) --Mdir $(TB_BUILD)/top_$(1) \
-	  -CFLAGS "$(TB_OPT) -I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/cov -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
+	  -CFLAGS "-I$(TB_DIR) -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/cov -I$(TB_ROOT)/include -DTB_AP_BUILD=$(2)" \
+	  -MAKEFLAGS OPT_FAST=$(TB_OPT) \
 	  $(TB_COV_ARGS) $(TB_RTL_ARGS) $(if $(filter 1,$(COVERAGE)),$(TB_COV_SRCS)) $(TB_SRCS) $(TB_MODEL_SRCS) > $(TB_BUILD)/top_$(1).log 2>&1 \
 	  || (tail -n 60 $(TB_BUILD)/top_$(1).log; exit 1)
 endef
