@@ -42,6 +42,17 @@ The table below lists the tests of ``make test``. The suite and the build of
 each test are defined in the test runner. A name with the suffix ``_ap`` runs
 the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
 
+Adaptation from zero is the longest run of the suite, so ``make test`` runs it
+on one channel length per rate and build, noise-free and with AWGN: 30 m at
+10G, 55 m at 5G and 100 m at 2.5G in the full build, 30 m at 5G and 100 m at
+2.5G in the ap build. The 100 m 2.5G runs carry the 45 dB residual check with
+adapted coefficients. The other twenty ``adapt_<length>m_<rate>`` tests moved
+to ``make test-long`` to keep CI inside its time budget, and run there at the
+length of ``make test`` as well as at the longer length of ``make test-long``.
+Their known failures stay listed. The SNR target on every channel model is
+still measured in ``make test`` by the ``data_*`` tests, and the burst,
+divergence and latency targets by their own tests.
+
 .. list-table:: Tests
    :header-rows: 1
    :widths: 22 78
@@ -293,3 +304,96 @@ killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
 its reason in ``dv/mutants/waivers.tsv``. The target fails on any survivor.
+A row whose line moved follows its text when exactly one line of the file
+holds it, and the verdict names the new line. A row whose text is gone or not
+unique is stale and fails the target. Each verdict gives the CPU time of the
+row, its build included.
+
+4 Coverage
+==========
+
+``make coverage`` runs ``make test`` on coverage builds of both top-level
+harnesses and of the ``dk_thp``, ``dk_ckpt`` and ``dk_recov`` unit benches
+(Verilator ``--coverage-line`` and ``--coverage-user``). Every simulation
+writes its own data file, and ``dv/cov/report.py`` sums them over both builds
+and every bench. The figures count the files under ``rtl/`` only. A line is
+hit when a statement block that contains it ran. A branch is an arm of an
+``if``, ``else if``, ``else``, ``case`` item or ``?:`` operator as Verilator
+instruments it. The target fails below 90 % of lines or of branches, or when
+a cover point is not hit, and prints both figures and every unhit cover
+point. CI computes the figures from the suite run itself, so the suite is
+not run twice.
+
+COVERAGE_FIGURES
+
+4.1 Exclusions
+--------------
+
+The table below lists what the figures leave out. ``dv/cov/exclusions.txt``
+holds any further exclusion with its reason, and it is empty in this release.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Excluded
+     - Reason
+   * - Code between ```ifndef SYNTHESIS`` and its ```else`` or ```endif``
+     - Feeds only assertions (for example the bus-only copy of the canceller
+       words in ``dk_canc_coef``). It is not part of the netlist.
+   * - Assertions and cover statements
+     - Verilator does not count them as lines or branches.
+
+4.2 Cover points
+----------------
+
+The cover points are ``cover property`` statements in ``dv/cov``, bound into
+the design modules, so the RTL carries none of them. The table below lists
+them. A point bound into a module with several instances is hit when any
+instance reaches it.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover points
+     - Hit when
+   * - ``c_phase_off`` to ``c_phase_dtrk``
+     - The schedule is in each of OFF, HOLD, QSET, QCAN, TSET, TADP and DTRK.
+   * - ``c_rec_idle`` to ``c_rec_full``
+     - The recovery supervisor is in each of IDLE, WATCH, ROLLBACK, VERIFY,
+       FR_REQ, READAPT and FULL.
+   * - ``c_arb_apb_rb``, ``c_arb_apb_snap``, ``c_arb_rb_snap``
+     - Two requesters of the coefficient bus raise a request in one cycle
+       (APB window and rollback, APB window and snapshot, rollback and
+       snapshot).
+   * - ``c_echo_bus_update``, ``c_next_bus_update``
+     - A bus write lands in the block of echo or NEXT taps that an update
+       writes in the same cycle.
+   * - ``c_ffe_bus_update``, ``c_ffe_init_update``, ``c_ffe_bus_init``
+     - A bus write and an update, an initialization and an update, and a bus
+       write and an initialization meet in the FFE in one cycle.
+   * - ``c_dfe_bus_update``, ``c_dfe_init_update``, ``c_dfe_bus_init``
+     - The same three collisions in the DFE.
+   * - ``c_timing_bus_phase``, ``c_timing_bus_integ``
+     - A bus write to the phase or to the integrator in a cycle of its loop
+       update.
+   * - ``c_loop_bus_update``
+     - A bus write to an AGC, DC or baseline-wander state in a cycle of its
+       update.
+   * - ``c_thp_bus_load``
+     - A bus write and a load word on the same precoder tap in one cycle.
+   * - ``c_counter_clear_event``, ``c_irq_clear_event``
+     - A counter cleared, or an interrupt bit written with one, in a cycle of
+       its event.
+   * - ``c_rate_full_10g``, ``c_rate_full_5g``, ``c_rate_full_2g5``,
+       ``c_rate_ap_5g``, ``c_rate_ap_2g5``
+     - DATA at every rate of both builds.
+   * - ``c_thp_fold_max``, ``c_thp_fold_min``, ``c_thp_code_low``,
+       ``c_thp_code_high``
+     - In DATA the precoder's fold count reaches 7 and -8, and its DAC code
+       both ends of the fold range.
+   * - ``c_slicer_fold_low``, ``c_slicer_fold_high``
+     - In DATA the folded slicer input reaches both ends of the fold range.
+   * - ``c_phase_wrap_up``, ``c_phase_wrap_down``
+     - In DATA a pair's phase word steps from 1023 to 0 and from 0 to 1023.

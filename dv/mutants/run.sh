@@ -75,6 +75,12 @@ table="$work/table.tsv"
 # other copy.
 export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$work}"
 
+# The copies differ in their folder only, so the folder is left out of the
+# hash, and the precompiled header and include times that Verilator's
+# makefile produces anew in every copy are not compared.
+export CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
+
 # The copies build without coverage and write no coverage data. The baseline
 # harnesses of BUILD_DIR keep the caller's COVERAGE setting, so they are
 # shared with the suite.

@@ -98,20 +98,27 @@ Not built: `make pnr` and the formal proofs (see `doc/known_issues.rst`).
 
 ## Running
 
-The test command is `make lint elab tb-build mutants test`, which `.ci/run`
-calls after installing what it needs. It runs lint and elaboration side by
-side, builds both top-level harnesses, then runs the mutants beside the test
-suite on half the cores each.
+The test command is `make lint elab tb-build formal coverage mutants`, which
+`.ci/run` calls after installing what it needs. It runs lint and
+elaboration side by side, builds both top-level harnesses with coverage while
+the proofs run, then runs the mutants beside the suite on half the cores
+each. The suite runs once, on the coverage builds, so `make coverage` gives
+both the test results of `make test` and the coverage figures. `.ci/run`
+prints its wall and CPU time at the end.
 
 | Target | Does |
 |--------|------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of `dv/formal` |
 | `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
-| `make test-long` | Longer runs of the same tests and the long adaptation runs |
+| `make coverage` | `make test` on coverage builds, then line, branch and cover point figures of the RTL, failing below 90 % or on an unhit cover point |
+| `make test-long` | Longer runs of the same tests, the long adaptation runs and the adaptive runs on the channel lengths that `make test` leaves out |
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
+
+CI_TIME_TABLE
 
 ## Measured results
 
@@ -129,11 +136,11 @@ through the same schedule on the same channel.
 | Fixed coefficients: largest SNR gap to the reference, all 30 DATA tests | 0.21 dB below | at most 0.5 dB | `make test` |
 | Fixed coefficients: echo and NEXT residual below the echo, noise-free 100 m, all rates (`canc_rates`) | 61.7 to 65.3 dB | at least 45 dB | `make test` |
 | Adapted from zero, 30 m 10G, noise-free and AWGN (`adapt_30m_10g`) | 42.81 to 44.48 dB, gap -0.43 to +0.27 dB | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 5G, 55 m 5G and 2.5G, 30 m 2.5G with AWGN, full build | gap -0.24 to +0.37 dB, no symbol errors | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 2.5G, noise-free | one pair 0.56 dB above the reference | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 55 m 10G | one pair 0.79 dB below (noise-free), 0.62 dB (AWGN) | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 10G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 5G, noise-free | 29.03 to 34.13 dB, gap -0.05 to +0.51 dB, symbol errors on two pairs | within 0.5 dB, no errors | `make test` (known failure) |
+| Adapted from zero, 30 m 5G, 55 m 5G and 2.5G, 30 m 2.5G with AWGN, full build | gap -0.24 to +0.37 dB, no symbol errors | within 0.5 dB | `make test` (55 m 5G), `make test-long` |
+| Adapted from zero, 30 m 2.5G, noise-free | one pair 0.56 dB above the reference | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 55 m 10G | one pair 0.79 dB below (noise-free), 0.62 dB (AWGN) | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 100 m 10G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 100 m 5G, noise-free | 29.03 to 34.13 dB, gap -0.05 to +0.51 dB, symbol errors on two pairs | within 0.5 dB, no errors | `make test-long` (known failure) |
 | Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.56 to 43.77 dB, gap -0.32 dB or better | within 0.5 dB | `make test` |
 | Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | settled within 1 code of the trained phase, gap -0.53 to 0.00 dB | within 0.5 dB | `make test` (known failure) |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G (`adapt_100m_2g5`) | 51.3 dB | at least 45 dB | `make test` |
@@ -153,9 +160,9 @@ The table below gives the same adaptive measurements in the ap build.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
-| Adapted from zero, 30 m 5G and 2.5G, 55 m 2.5G, 55 m 5G with AWGN | gap -0.46 to +0.22 dB, no symbol errors | within 0.5 dB | `make test` |
-| Adapted from zero, 55 m 5G, noise-free | one pair 0.60 dB below | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 5G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test` (known failure) |
+| Adapted from zero, 30 m 5G and 2.5G, 55 m 2.5G, 55 m 5G with AWGN | gap -0.46 to +0.22 dB, no symbol errors | within 0.5 dB | `make test` (30 m 5G), `make test-long` |
+| Adapted from zero, 55 m 5G, noise-free | one pair 0.60 dB below | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 100 m 5G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test-long` (known failure) |
 | Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.26 to 43.88 dB, gap -0.20 dB or better | within 0.5 dB | `make test` |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G | 50.9 dB | at least 45 dB | `make test` |
 
