@@ -189,11 +189,27 @@ weaknesses found by probes and by reasoning.
        full-build runs were stopped unfinished, so those units have figures
        from ``make syn-<unit>`` only (README) and the ap build has none apart
        from ``dk_ckpt``.
+   * - Cover points not hit
+     - ``make coverage`` reaches 98.1 % of lines and 97.8 % of branches, but
+       seven cover points of the test plan are not hit by ``make test``, so
+       the target and CI fail. No test initializes the FFE or the DFE in a
+       cycle of an update or of a bus write to it (``c_ffe_init_update``,
+       ``c_ffe_bus_init``, ``c_dfe_init_update``, ``c_dfe_bus_init``), writes
+       the timing phase or integrator over the bus in a cycle of its loop
+       update (``c_timing_bus_phase``, ``c_timing_bus_integ``), or writes a
+       precoder tap over the bus in the cycle its load word lands
+       (``c_thp_bus_load``). Whether each collision can occur at all has not
+       been analysed. Each needs a directed test, or, where the schedule
+       rules it out, a written reason and the point's removal.
    * - CI time
-     - ``.ci/run`` took 43 minutes on a clean clone on an 8-core machine,
-       against about ten minutes asked. The top-level harness builds (about
-       12 minutes), the adaptive tests (up to 3.5 minutes each) and the 37
-       mutant rows beside the suite take most of it.
+     - ``.ci/run`` has not been run to the end on a clean clone since the
+       suite moved to the coverage builds. On the shared machine the first
+       attempt was stopped in the harness builds, whose construction code was
+       then compiled at -O2 and took over 30 CPU minutes. The stage figures
+       of the README add up to about 150 CPU minutes, inside the budget
+       of 200, with the mutant table estimated from two rows and the proofs
+       taken from their own estimate. The 30-minute wall budget on 8 cores is
+       an estimate from the CPU time only.
    * - Timing not measured
      - Placement, routing, the fast corner and hold have not been run. The
        synthesis figures of the README are taken before placement with ideal

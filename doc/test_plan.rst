@@ -324,7 +324,34 @@ a cover point is not hit, and prints both figures and every unhit cover
 point. CI computes the figures from the suite run itself, so the suite is
 not run twice.
 
-COVERAGE_FIGURES
+The table below gives the figures over the unit benches and the 165
+top-level tests of ``make test``, both builds, with ``make coverage``'s
+coverage builds. The unit part and each build's top-level tests were run
+separately into one data folder, and ``dv/cov/report.py`` was run on it.
+
+.. list-table:: Coverage of the RTL
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Target
+   * - Lines
+     - 98.1 % (2,402 of 2,448)
+     - at least 90 %
+   * - Branches
+     - 97.8 % (933 of 954)
+     - at least 90 %
+   * - Cover points
+     - 36 of 43 hit
+     - every point
+
+The files below 95 % of lines or branches are ``dk_csa_reduce`` (8 of 27
+lines), ``dk_canc_err`` (42 of 55 lines), ``dk_coef_window`` (37 of 43
+branches) and ``dk_timing`` (82 of 93 branches). The unhit lines of the first
+two are constant functions (the tree shape and the offset table), which run
+during elaboration and never in simulation. They are counted, not excluded. Seven cover points are not hit, so ``make coverage`` fails. They
+are listed in the Known Issues, section 3.
 
 4.1 Exclusions
 --------------
@@ -363,10 +390,11 @@ instance reaches it.
    * - ``c_rec_idle`` to ``c_rec_full``
      - The recovery supervisor is in each of IDLE, WATCH, ROLLBACK, VERIFY,
        FR_REQ, READAPT and FULL.
-   * - ``c_arb_apb_rb``, ``c_arb_apb_snap``, ``c_arb_rb_snap``
-     - Two requesters of the coefficient bus raise a request in one cycle
-       (APB window and rollback, APB window and snapshot, rollback and
-       snapshot).
+   * - ``c_arb_apb_rb``, ``c_arb_apb_snap``
+     - The APB window and the rollback, or the APB window and the snapshot,
+       request the coefficient bus in one cycle. A rollback and a snapshot
+       never request together, because ``dk_ckpt`` never runs both (its
+       assertion ``a_snap_rb_exclusive``), so that pair has no cover point.
    * - ``c_echo_bus_update``, ``c_next_bus_update``
      - A bus write lands in the block of echo or NEXT taps that an update
        writes in the same cycle.

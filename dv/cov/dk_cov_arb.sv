@@ -10,9 +10,10 @@ module dk_cov_arb (
   input logic snap_i
 );
 
+  // A rollback and a snapshot never request together, because dk_ckpt never
+  // runs both (a_snap_rb_exclusive), so that pair has no cover point.
   c_arb_apb_rb:   cover property (@(posedge clk_i) rst_ni && apb_i && rb_i);
   c_arb_apb_snap: cover property (@(posedge clk_i) rst_ni && apb_i && snap_i);
-  c_arb_rb_snap:  cover property (@(posedge clk_i) rst_ni && rb_i && snap_i);
 
 endmodule
 

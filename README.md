@@ -118,7 +118,26 @@ prints its wall and CPU time at the end.
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
 
-CI_TIME_TABLE
+The table below gives the CPU time (user plus system) of each stage of
+`.ci/run`, measured on a shared 8-core machine. Its wall times were inflated
+by other jobs, so the CPU time is the budget figure. `.ci/run` was not run to
+the end on a clean clone, and the mutant figure is an estimate from two
+measured rows.
+
+| Stage | Make target | CPU time |
+|-------|-------------|----------|
+| Lint and elaboration, both builds | `make lint elab` | 5.3 min |
+| Both top-level harnesses with coverage | `make tb-build COVERAGE=1` | 22.3 min (full 16.3, ap 6.0) |
+| Unit benches with coverage, built and run | `make test` (unit part) | 6.5 min |
+| Top-level tests on the coverage harnesses | `make coverage` | 40.1 min (full 27.6, ap 12.5) |
+| Proofs | `make formal` | about 12 min, not measured here |
+| Mutant table, 37 rows | `make mutants` | about 65 min (estimate) |
+| Total | `.ci/run` | about 150 min |
+
+A top-level mutant row took 227 CPU seconds with an empty compiler cache and
+48 seconds once the cache held the objects of an earlier copy. On 8 cores the
+total corresponds to about 25 minutes of wall time, against a budget of
+30 minutes and 200 CPU minutes.
 
 ## Measured results
 
