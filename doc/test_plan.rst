@@ -44,6 +44,17 @@ The table below lists the tests of ``make test``. The suite and the build of
 each test are defined in the test runner. A name with the suffix ``_ap`` runs
 the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
 
+Adaptation from zero is the longest run of the suite, so ``make test`` runs it
+on one channel length per rate and build, noise-free and with AWGN: 30 m at
+10G, 55 m at 5G and 100 m at 2.5G in the full build, 30 m at 5G and 100 m at
+2.5G in the ap build. The 100 m 2.5G runs carry the 45 dB residual check with
+adapted coefficients. The other twenty ``adapt_<length>m_<rate>`` tests moved
+to ``make test-long`` to keep CI inside its time budget, and run there at the
+length of ``make test`` as well as at the longer length of ``make test-long``.
+Their known failures stay listed. The SNR target on every channel model is
+still measured in ``make test`` by the ``data_*`` tests, and the burst,
+divergence and latency targets by their own tests.
+
 .. list-table:: Tests
    :header-rows: 1
    :widths: 22 78
@@ -328,6 +339,10 @@ killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
 its reason in ``dv/mutants/waivers.tsv``. The target fails on any survivor.
+A row whose line moved follows its text when exactly one line of the file
+holds it, and the verdict names the new line. A row whose text is gone or not
+unique is stale and fails the target. Each verdict gives the CPU time of the
+row, its build included.
 
 4 Formal proofs
 ===============
@@ -450,3 +465,120 @@ snapshot's choice of its own answers, nor the ``SUPER_STATUS`` bits and
 ``EXPORT_LIMIT_CNT`` of the export. The ``ckpt_arb`` harness writes the OR of
 the holders' answers itself, so the OR in ``dk_dsp`` and the APB handshake of
 ``dk_regs`` around the window are not part of the proof.
+
+5 Coverage
+==========
+
+``make coverage`` runs ``make test`` on coverage builds of both top-level
+harnesses and of the ``dk_thp``, ``dk_ckpt`` and ``dk_recov`` unit benches
+(Verilator ``--coverage-line`` and ``--coverage-user``). Every simulation
+writes its own data file, and ``dv/cov/report.py`` sums them over both builds
+and every bench. The figures count the files under ``rtl/`` only. A line is
+hit when a statement block that contains it ran. A branch is an arm of an
+``if``, ``else if``, ``else``, ``case`` item or ``?:`` operator as Verilator
+instruments it. The target fails below 90 % of lines or of branches, or when
+a cover point is not hit, and prints both figures and every unhit cover
+point. CI computes the figures from the suite run itself, so the suite is
+not run twice.
+
+The table below gives the figures over the unit benches and the 165
+top-level tests of ``make test``, both builds, with ``make coverage``'s
+coverage builds. The unit part and each build's top-level tests were run
+separately into one data folder, and ``dv/cov/report.py`` was run on it.
+
+.. list-table:: Coverage of the RTL
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Target
+   * - Lines
+     - 98.1 % (2,402 of 2,448)
+     - at least 90 %
+   * - Branches
+     - 97.8 % (933 of 954)
+     - at least 90 %
+   * - Cover points
+     - 36 of 43 hit
+     - every point
+
+The files below 95 % of lines or branches are ``dk_csa_reduce`` (8 of 27
+lines), ``dk_canc_err`` (42 of 55 lines), ``dk_coef_window`` (37 of 43
+branches) and ``dk_timing`` (82 of 93 branches). The unhit lines of the first
+two are constant functions (the tree shape and the offset table), which run
+during elaboration and never in simulation. They are counted, not excluded. Seven cover points are not hit, so ``make coverage`` fails. They
+are listed in the Known Issues, section 3.
+
+5.1 Exclusions
+--------------
+
+The table below lists what the figures leave out. ``dv/cov/exclusions.txt``
+holds any further exclusion with its reason, and it is empty in this release.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Excluded
+     - Reason
+   * - Code between ```ifndef SYNTHESIS`` and its ```else`` or ```endif``
+     - Feeds only assertions (for example the bus-only copy of the canceller
+       words in ``dk_canc_coef``). It is not part of the netlist.
+   * - Assertions and cover statements
+     - Verilator does not count them as lines or branches.
+
+5.2 Cover points
+----------------
+
+The cover points are ``cover property`` statements in ``dv/cov``, bound into
+the design modules, so the RTL carries none of them. The table below lists
+them. A point bound into a module with several instances is hit when any
+instance reaches it.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover points
+     - Hit when
+   * - ``c_phase_off`` to ``c_phase_dtrk``
+     - The schedule is in each of OFF, HOLD, QSET, QCAN, TSET, TADP and DTRK.
+   * - ``c_rec_idle`` to ``c_rec_full``
+     - The recovery supervisor is in each of IDLE, WATCH, ROLLBACK, VERIFY,
+       FR_REQ, READAPT and FULL.
+   * - ``c_arb_apb_rb``, ``c_arb_apb_snap``
+     - The APB window and the rollback, or the APB window and the snapshot,
+       request the coefficient bus in one cycle. A rollback and a snapshot
+       never request together, because ``dk_ckpt`` never runs both (its
+       assertion ``a_snap_rb_exclusive``), so that pair has no cover point.
+   * - ``c_echo_bus_update``, ``c_next_bus_update``
+     - A bus write lands in the block of echo or NEXT taps that an update
+       writes in the same cycle.
+   * - ``c_ffe_bus_update``, ``c_ffe_init_update``, ``c_ffe_bus_init``
+     - A bus write and an update, an initialization and an update, and a bus
+       write and an initialization meet in the FFE in one cycle.
+   * - ``c_dfe_bus_update``, ``c_dfe_init_update``, ``c_dfe_bus_init``
+     - The same three collisions in the DFE.
+   * - ``c_timing_bus_phase``, ``c_timing_bus_integ``
+     - A bus write to the phase or to the integrator in a cycle of its loop
+       update.
+   * - ``c_loop_bus_update``
+     - A bus write to an AGC, DC or baseline-wander state in a cycle of its
+       update.
+   * - ``c_thp_bus_load``
+     - A bus write and a load word on the same precoder tap in one cycle.
+   * - ``c_counter_clear_event``, ``c_irq_clear_event``
+     - A counter cleared, or an interrupt bit written with one, in a cycle of
+       its event.
+   * - ``c_rate_full_10g``, ``c_rate_full_5g``, ``c_rate_full_2g5``,
+       ``c_rate_ap_5g``, ``c_rate_ap_2g5``
+     - DATA at every rate of both builds.
+   * - ``c_thp_fold_max``, ``c_thp_fold_min``, ``c_thp_code_low``,
+       ``c_thp_code_high``
+     - In DATA the precoder's fold count reaches 7 and -8, and its DAC code
+       both ends of the fold range.
+   * - ``c_slicer_fold_low``, ``c_slicer_fold_high``
+     - In DATA the folded slicer input reaches both ends of the fold range.
+   * - ``c_phase_wrap_up``, ``c_phase_wrap_down``
+     - In DATA a pair's phase word steps from 1023 to 0 and from 0 to 1023.

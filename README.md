@@ -98,10 +98,13 @@ Not built: `make pnr` (see `doc/known_issues.rst`).
 
 ## Running
 
-The test command is `make lint elab formal tb-build mutants test`, which
-`.ci/run` calls after installing what it needs. It runs lint and elaboration
-side by side, then the formal proofs, builds both top-level harnesses, then
-runs the mutants beside the test suite on half the cores each.
+The test command is `make lint elab tb-build formal coverage mutants`, which
+`.ci/run` calls after installing what it needs. It runs lint and
+elaboration side by side, builds both top-level harnesses with coverage while
+the proofs run, then runs the mutants beside the suite on half the cores
+each. The suite runs once, on the coverage builds, so `make coverage` gives
+both the test results of `make test` and the coverage figures. `.ci/run`
+prints its wall and CPU time at the end.
 
 | Target | Does |
 |--------|------|
@@ -109,11 +112,33 @@ runs the mutants beside the test suite on half the cores each.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
 | `make formal` | The SymbiYosys proofs of `dv/formal`, each followed by a Verilator testbench of the same properties |
-| `make test-long` | Longer runs of the same tests and the long adaptation runs |
+| `make coverage` | `make test` on coverage builds, then line, branch and cover point figures of the RTL, failing below 90 % or on an unhit cover point |
+| `make test-long` | Longer runs of the same tests, the long adaptation runs and the adaptive runs on the channel lengths that `make test` leaves out |
 | `make test-top-model` | The top-level tests with the model standing in for the design |
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
+
+The table below gives the CPU time (user plus system) of each stage of
+`.ci/run`, measured on a shared 8-core machine. Its wall times were inflated
+by other jobs, so the CPU time is the budget figure. `.ci/run` was not run to
+the end on a clean clone, and the mutant figure is an estimate from two
+measured rows.
+
+| Stage | Make target | CPU time |
+|-------|-------------|----------|
+| Lint and elaboration, both builds | `make lint elab` | 5.3 min |
+| Both top-level harnesses with coverage | `make tb-build COVERAGE=1` | 22.3 min (full 16.3, ap 6.0) |
+| Unit benches with coverage, built and run | `make test` (unit part) | 6.5 min |
+| Top-level tests on the coverage harnesses | `make coverage` | 40.1 min (full 27.6, ap 12.5) |
+| Proofs | `make formal` | about 12 min, not measured here |
+| Mutant table, 37 rows | `make mutants` | about 65 min (estimate) |
+| Total | `.ci/run` | about 150 min |
+
+A top-level mutant row took 227 CPU seconds with an empty compiler cache and
+48 seconds once the cache held the objects of an earlier copy. On 8 cores the
+total corresponds to about 25 minutes of wall time, against a budget of
+30 minutes and 200 CPU minutes.
 
 ## Measured results
 
@@ -131,11 +156,11 @@ through the same schedule on the same channel.
 | Fixed coefficients: largest SNR gap to the reference, all 30 DATA tests | 0.21 dB below | at most 0.5 dB | `make test` |
 | Fixed coefficients: echo and NEXT residual below the echo, noise-free 100 m, all rates (`canc_rates`) | 61.7 to 65.3 dB | at least 45 dB | `make test` |
 | Adapted from zero, 30 m 10G, noise-free and AWGN (`adapt_30m_10g`) | 42.81 to 44.48 dB, gap -0.43 to +0.27 dB | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 5G, 55 m 5G and 2.5G, 30 m 2.5G with AWGN, full build | gap -0.24 to +0.37 dB, no symbol errors | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 2.5G, noise-free | one pair 0.56 dB above the reference | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 55 m 10G | one pair 0.79 dB below (noise-free), 0.62 dB (AWGN) | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 10G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 5G, noise-free | 29.03 to 34.13 dB, gap -0.05 to +0.51 dB, symbol errors on two pairs | within 0.5 dB, no errors | `make test` (known failure) |
+| Adapted from zero, 30 m 5G, 55 m 5G and 2.5G, 30 m 2.5G with AWGN, full build | gap -0.24 to +0.37 dB, no symbol errors | within 0.5 dB | `make test` (55 m 5G), `make test-long` |
+| Adapted from zero, 30 m 2.5G, noise-free | one pair 0.56 dB above the reference | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 55 m 10G | one pair 0.79 dB below (noise-free), 0.62 dB (AWGN) | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 100 m 10G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 100 m 5G, noise-free | 29.03 to 34.13 dB, gap -0.05 to +0.51 dB, symbol errors on two pairs | within 0.5 dB, no errors | `make test-long` (known failure) |
 | Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.56 to 43.77 dB, gap -0.32 dB or better | within 0.5 dB | `make test` |
 | Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | settled within 1 code of the trained phase, gap -0.53 to 0.00 dB | within 0.5 dB | `make test` (known failure) |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G (`adapt_100m_2g5`) | 51.3 dB | at least 45 dB | `make test` |
@@ -155,9 +180,9 @@ The table below gives the same adaptive measurements in the ap build.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
-| Adapted from zero, 30 m 5G and 2.5G, 55 m 2.5G, 55 m 5G with AWGN | gap -0.46 to +0.22 dB, no symbol errors | within 0.5 dB | `make test` |
-| Adapted from zero, 55 m 5G, noise-free | one pair 0.60 dB below | within 0.5 dB | `make test` (known failure) |
-| Adapted from zero, 100 m 5G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test` (known failure) |
+| Adapted from zero, 30 m 5G and 2.5G, 55 m 2.5G, 55 m 5G with AWGN | gap -0.46 to +0.22 dB, no symbol errors | within 0.5 dB | `make test` (30 m 5G), `make test-long` |
+| Adapted from zero, 55 m 5G, noise-free | one pair 0.60 dB below | within 0.5 dB | `make test-long` (known failure) |
+| Adapted from zero, 100 m 5G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test-long` (known failure) |
 | Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.26 to 43.88 dB, gap -0.20 dB or better | within 0.5 dB | `make test` |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G | 50.9 dB | at least 45 dB | `make test` |
 
