@@ -347,13 +347,15 @@ A failed, undecided or timed-out job fails the target. Each job is unbounded
 (k-induction or PDR) or states its depth, and the table below gives the reason
 that depth covers the property. ``FORMAL_JOBS``
 (default: the number of cores) sets how many jobs run side by side, and
-``FORMAL_TIMEOUT`` (default 120 s) limits each job and each testbench. The
-target prints one line per proof and ends with the count of passed and failed
-proofs.
+``FORMAL_TIMEOUT`` (default 120 s) limits each job and each testbench. A job
+file with tasks runs as one job per task, and its proof passes only when
+every task passes. The target prints one line per proof and ends with the
+count of passed and failed proofs.
 
 The table below lists the proofs. No size is reduced, because each unit is
 small at its full size. The times are the wall-clock seconds of each job in
-one run of ``make formal`` with three jobs side by side.
+one run of ``make formal`` with four jobs side by side. A proof with tasks
+lists the time of each task.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -378,7 +380,7 @@ one run of ``make formal`` with three jobs side by side.
      - smtbmc (Yices)
      - Depth 1. The units are combinational, so one step with free inputs
        covers every data word and every error pair.
-     - 16 s
+     - 5 s
    * - ``ckpt_arb``
      - ``dk_ckpt_arb`` and ``dk_coef_window`` of the full build, 22 modeled
        holders and the OR of their answers, full widths
@@ -398,7 +400,7 @@ one run of ``make formal`` with three jobs side by side.
        ``dk_regs``, the rollback and the snapshot can raise.
      - ABC PDR
      - Unbounded
-     - 20 s
+     - 9 s
    * - ``export``
      - ``dk_export``, 4 pairs of 48 taps (192 words)
      - Under any ``ex_ready``, strobe, mode and reset pattern: ``ex_valid_o``
@@ -414,7 +416,45 @@ one run of ``make formal`` with three jobs side by side.
        cycle, so a tap taken from a wrong place or cycle differs.
      - ABC PDR
      - Unbounded
-     - 27 s
+     - 18 s
+   * - ``canc_tap_update``
+     - ``dk_canc_rr``, two ``dk_canc_err`` and ``dk_canc_coef`` (echo with 16
+       taps, NEXT with 3 sets of 8 taps), gradients free, full and ap builds
+       as tasks ``full`` and ``ap``
+     - Every tap of an enabled canceller is written at least once in any 8
+       consecutive fed clocks, so the count of fed clocks since its last
+       write stays below 8. The vectors of each source are assumed at least
+       S clocks apart, and the rate changes only with a flush.
+     - smtbmc (Yices)
+     - Unbounded, k-induction with k = 18
+     - 4 s (full), 4 s (ap)
+   * - ``recov_progress``
+     - ``dk_recov``, ``rec_cfg_i`` free at full width with only
+       ``EPISODE_LIMIT`` held constant, MSE, flag, saturation, checkpoint and
+       acknowledge inputs free
+     - Every run of states outside IDLE, WATCH with X clear, FR_REQ, READAPT
+       and FULL lasts fewer than B = 4 (EPISODE_LIMIT 256 + 1) + 8 clocks. A
+       strobe is assumed at least every 4 clocks.
+     - smtbmc (Bitwuzla)
+     - Unbounded, k-induction with k = 4
+     - 1 s
+   * - ``sat_no_wrap``
+     - One task each: ``rnd``, ``counter`` (``dk_counter``, width 3),
+       ``canc`` (``dk_canc_coef``, 16 taps, full 26-bit words), ``ffe``
+       (``dk_ffe_lms``, 2 lanes, taps 0, 5, 7 and 23), ``dfe`` (``dk_dfe``,
+       taps 1 and 48) and ``timing`` (``dk_timing``, full build)
+     - Every saturating update matches the clamped reference for any previous
+       value and step and never wraps, and its event is raised exactly when
+       a clamp occurs. The canceller event leaves ``dk_canc_coef`` in the
+       cycle of the write. The DFE event leaves its register one cycle after
+       the update and also carries the summing-point clamps, which the flush
+       masks. The timing reference reads the loop shifts and ``master_i`` of
+       the previous cycle, as the unit does. The statistics counter never
+       wraps. The full 24-tap FFE is selected with ``-G AllTaps=1``.
+     - smtbmc (Bitwuzla)
+     - Unbounded, k-induction with k = 1
+     - 1 s (rnd), 1 s (counter), 5 s (canc), 24 s (ffe), 31 s (dfe), 92 s
+       (timing)
 
 The table below lists the testbenches of the proofs. Each runs with seed 1
 (``FORMAL_SEED``).
@@ -443,6 +483,16 @@ The table below lists the testbenches of the proofs. Each runs with seed 1
      - Completed exports, aborted exports, starts dropped at ``t0``, held
        words, limited tap 1 words, and a last transfer in a strobe cycle that
        leaves TRAIN.
+   * - ``canc_tap_update``
+     - 200,000
+     - Runs of eight fed clocks in the full and the ap build.
+   * - ``recov_progress``
+     - 400,000
+     - Runs that end, and runs ended by the episode timer.
+   * - ``sat_no_wrap``
+     - 100,000
+     - Clamps of the counter, the canceller, the FFE, the DFE and the timing
+       loop, and FFE steps of the cursor pair.
 
 The proofs do not cover the snapshot and rollback requesters of ``dk_ckpt``,
 whose bus timing is checked by the ``dk_ckpt`` unit testbench, nor the

@@ -21,21 +21,53 @@ export OBJCACHE=${OBJCACHE:-$(command -v ccache)}
 # One proof and one simulation
 # ============================================================================
 
+# A job file with tasks runs as one job per task in sby_<task>, each with
+# its own time limit, and passes only when every task passes.
+tasks_of() {
+  awk '/^\[/ { section = $0; next }
+    section == "[tasks]" && NF && $1 !~ /^#/ { print $1 }' "$1"
+}
+
+job_result() {
+  case $1 in
+    0) echo PASS ;;
+    2) echo FAIL ;;
+    4) echo UNKNOWN ;;
+    124 | 137) echo TIMEOUT ;;
+    *) echo ERROR ;;
+  esac
+}
+
+prove_task() {
+  local proof=${1%%:*} task=${1#*:} start rc
+  start=$(date +%s)
+  (cd "$root/dv/formal/$proof" && timeout -k 10 "$limit" sby -f -d "$out/$proof/sby_$task" "$proof.sby" "$task") \
+    > "$out/$proof/sby_$task.log" 2>&1
+  rc=$?
+  echo "$(job_result $rc) $(($(date +%s) - start))" > "$out/$proof/task_$task.result"
+}
+
 prove() {
-  local proof=$1 start rc result
-  mkdir -p "$out/$proof"
+  local proof=$1 start rc
   start=$(date +%s)
   (cd "$root/dv/formal/$proof" && timeout -k 10 "$limit" sby -f -d "$out/$proof/sby" "$proof.sby") \
     > "$out/$proof/sby.log" 2>&1
   rc=$?
-  case $rc in
-    0) result=PASS ;;
-    2) result=FAIL ;;
-    4) result=UNKNOWN ;;
-    124 | 137) result=TIMEOUT ;;
-    *) result=ERROR ;;
-  esac
-  echo "$result $(($(date +%s) - start))" > "$out/$proof/proof.result"
+  echo "$(job_result $rc) $(($(date +%s) - start))" > "$out/$proof/proof.result"
+}
+
+# a proof with tasks takes its worst task and its longest time
+gather() {
+  local proof=$1 task result seconds worst=PASS longest=0
+  for task in $(tasks_of "dv/formal/$proof/$proof.sby"); do
+    result=ERROR
+    seconds=0
+    read -r result seconds < "$out/$proof/task_$task.result"
+    [ "$result" = PASS ] || worst=$result
+    [ "${seconds:-0}" -gt "$longest" ] && longest=$seconds
+    echo "$task $result ${seconds:-0}"
+  done > "$out/$proof/tasks.result"
+  echo "$worst $longest" > "$out/$proof/proof.result"
 }
 
 simulate() {
@@ -50,7 +82,7 @@ simulate() {
   echo "$result $(($(date +%s) - start))" > "$out/$proof/sim.result"
 }
 
-export -f prove simulate
+export -f tasks_of job_result prove_task prove simulate
 
 # ============================================================================
 # Discovery, proofs, then simulations
@@ -68,10 +100,25 @@ for sby_file in dv/formal/*/*.sby; do
 done
 [ ${#proofs[@]} -gt 0 ] || { echo "formal: no proof found" >&2; exit 1; }
 
+# one job per task, or per file without tasks
+units=()
 for proof in "${proofs[@]}"; do
   rm -rf "${out:?}/$proof"
+  mkdir -p "$out/$proof"
+  tasks=$(tasks_of "dv/formal/$proof/$proof.sby")
+  if [ -n "$tasks" ]; then
+    for task in $tasks; do
+      units+=("$proof:$task")
+    done
+  else
+    units+=("$proof")
+  fi
 done
-printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'prove {}'
+printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c \
+  'case {} in *:*) prove_task {} ;; *) prove {} ;; esac'
+for proof in "${proofs[@]}"; do
+  [ -z "$(tasks_of "dv/formal/$proof/$proof.sby")" ] || gather "$proof"
+done
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'simulate {}'
 
 # ============================================================================
@@ -112,6 +159,9 @@ for proof in "${proofs[@]}"; do
   fi
   printf '%-16s %-16s %-14s %-8s %5s s   sim %-4s %4s s\n' \
     "$proof" "$engine" "$kind" "$result" "${seconds:-0}" "$sim_result" "${sim_seconds:-0}"
+  if [ -s "$out/$proof/tasks.result" ] && [ "$result" != PASS ]; then
+    awk '$2 != "PASS" { printf "  task %-11s %-8s %4s s\n", $1, $2, $3 }' "$out/$proof/tasks.result"
+  fi
 done
 
 echo "$passed passed, $failed failed"

@@ -31,8 +31,8 @@ module dk_fv_recov
   ckpt_cmd_t   ckpt_cmd;
   logic        fr_req;
   logic        full_retrain_set;
-  logic        freeze;
-  logic        readapt;
+  logic        freeze_next;
+  logic        readapt_next;
   rec_evt_t    evt;
   rec_status_t status;
 
@@ -57,8 +57,8 @@ module dk_fv_recov
     .ckpt_cmd_o         (ckpt_cmd),
     .fr_req_o           (fr_req),
     .full_retrain_set_o (full_retrain_set),
-    .freeze_o           (freeze),
-    .readapt_o          (readapt),
+    .freeze_next_o      (freeze_next),
+    .readapt_next_o     (readapt_next),
     .evt_o              (evt),
     .status_o           (status)
   );

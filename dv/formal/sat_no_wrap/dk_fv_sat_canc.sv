@@ -62,7 +62,6 @@ module dk_fv_sat_canc
   logic [Taps-1:0]                     clamp;
   logic [Taps-1:0][CancCoefWidth-1:0]  expected;
   logic                                clamp_any;
-  logic                                clamp_q;
 
   always_comb begin
     for (int k = 0; k < Taps; k++) begin
@@ -80,14 +79,6 @@ module dk_fv_sat_canc
 
   assign clamp_any = |clamp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clamp_q <= 1'b0;
-    end else begin
-      clamp_q <= clamp_any;
-    end
-  end
-
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -101,7 +92,7 @@ module dk_fv_sat_canc
       for (int k = 0; k < Taps; k++) begin
         assert (u_coef.coef_d[k] == expected[k]);
       end
-      assert (upd_sat == clamp_q);
+      assert (upd_sat == clamp_any);
     end
   end
 `endif

@@ -13,7 +13,6 @@ module dk_fv_sat_dfe
   input  logic                              rst_ni,
   input  ctrl_t                             ctrl_i,
   input  adapt_t                            adapt_i,
-  input  logic                              freeze_i,
   input  logic                              ffe_valid_i,
   input  mode_e                             ffe_mode_i,
   input  flags_t                            ffe_flags_i,
@@ -29,6 +28,8 @@ module dk_fv_sat_dfe
   localparam ref_t CoefMax = (ref_t'(1) <<< (DfeCoefWidth - 1)) - 1;
   localparam ref_t CoefMin = -(ref_t'(1) <<< (DfeCoefWidth - 1));
 
+  localparam int unsigned ClampDepth = RxLatency - FfeLatency - 1;
+
   cbus_req_t cbus_idle;
   logic      sat_evt;
 
@@ -42,7 +43,6 @@ module dk_fv_sat_dfe
     .ctrl_i       (ctrl_i),
     .pair_i       (2'd0),
     .adapt_i      (adapt_i),
-    .freeze_i     (freeze_i),
     .ffe_valid_i  (ffe_valid_i),
     .ffe_mode_i   (ffe_mode_i),
     .ffe_flags_i  (ffe_flags_i),
@@ -77,6 +77,7 @@ module dk_fv_sat_dfe
   ref_t [Patterns-1:0]                  step;
   logic [DfeTaps-1:0]                   clamp;
   logic [DfeTaps-1:0][DfeCoefWidth-1:0] expected;
+  logic                                 sum_clamp;
   logic                                 clamp_q;
 
   for (genvar t = 0; t < Patterns; t++) begin : g_step
@@ -94,11 +95,15 @@ module dk_fv_sat_dfe
                          :                     DfeCoefWidth'(exact);
   end
 
+  // The event register also carries the summing-point clamps, which the
+  // flush masks. Only the tap part is checked against the reference.
+  assign sum_clamp = u_dfe.clamp_q[ClampDepth-1] && !ctrl_i.flush;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clamp_q <= 1'b0;
     end else begin
-      clamp_q <= |u_dfe.tap_sat;
+      clamp_q <= |u_dfe.tap_sat || sum_clamp;
     end
   end
 
@@ -119,7 +124,7 @@ module dk_fv_sat_dfe
           assert (u_dfe.tap_sat[k] == (u_dfe.upd && clamp[k]));
         end
       end
-      assert (u_dfe.sat_q == clamp_q);
+      assert (sat_evt == clamp_q);
     end
   end
 `endif

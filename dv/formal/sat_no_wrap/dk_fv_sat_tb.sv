@@ -79,7 +79,6 @@ module dk_fv_sat_tb;
 
   ctrl_t                             ctrl;
   adapt_t                            adapt;
-  logic                              dfe_freeze;
   logic                              dfe_valid;
   mode_e                             dfe_mode;
   flags_t                            dfe_flags;
@@ -94,7 +93,6 @@ module dk_fv_sat_tb;
     .rst_ni       (rst_n),
     .ctrl_i       (ctrl),
     .adapt_i      (adapt),
-    .freeze_i     (dfe_freeze),
     .ffe_valid_i  (dfe_valid),
     .ffe_mode_i   (dfe_mode),
     .ffe_flags_i  (dfe_flags),
@@ -146,14 +144,15 @@ module dk_fv_sat_tb;
                                 |=> u_counter.count == $past(u_counter.count) + 1'b1)
 
   `DK_FV_CHECK(a_canc_words, 1'b1 |=> u_canc.u_coef.coef_q == $past(u_canc.expected))
-  `DK_FV_CHECK(a_canc_event, 1'b1 |=> u_canc.upd_sat == $past(u_canc.clamp_any))
+  `DK_FV_CHECK(a_canc_event, u_canc.upd_sat == u_canc.clamp_any)
 
   `DK_FV_CHECK(a_ffe_words, u_ffe.u_lms.tag_q[RxLatency + 3].valid
                             |-> u_ffe.upd_coef == u_ffe.expected && u_ffe.upd_sat == u_ffe.clamp)
 
   `DK_FV_CHECK(a_dfe_words, u_dfe.u_dfe.upd && !u_dfe.u_dfe.init
                             |=> u_dfe.u_dfe.coef_q == $past(u_dfe.expected))
-  `DK_FV_CHECK(a_dfe_event, 1'b1 |=> u_dfe.u_dfe.sat_q == $past(u_dfe.u_dfe.upd && (|u_dfe.clamp)))
+  `DK_FV_CHECK(a_dfe_event, 1'b1 |=> u_dfe.sat_evt == $past(u_dfe.u_dfe.upd && (|u_dfe.clamp)
+                                                            || u_dfe.sum_clamp))
 
   `DK_FV_CHECK(a_tim_integ, u_timing.u_timing.integ_update
                             |=> 48'(u_timing.u_timing.integ_q) == $past(u_timing.integ_next))
@@ -236,7 +235,6 @@ module dk_fv_sat_tb;
     ffe_coef       = '0;
     ctrl           = '0;
     adapt          = '0;
-    dfe_freeze     = 1'b0;
     dfe_valid      = 1'b0;
     dfe_mode       = ModeTrain;
     dfe_flags      = '0;
@@ -289,7 +287,6 @@ module dk_fv_sat_tb;
       adapt.dfe_en    = chance(500);
       adapt.dfe_init  = ($urandom % 20000) == 0;
       adapt.dfe_shift = chance(900) ? AdaptStepWidth'($urandom % 4) : AdaptStepWidth'($urandom);
-      dfe_freeze      = chance(20);
       dfe_valid       = (cycle % 2) == 0;
       dfe_mode        = chance(900) ? ModeTrain : mode_e'($urandom % 4);
       dfe_flags       = chance(5) ? flags_t'(1) : '0;

@@ -93,6 +93,26 @@ module dk_fv_sat_timing
   end
 `endif
 
+  // shifts and master, one cycle old
+  logic [4:0] kp_shift_q;
+  logic [4:0] ki_shift_q;
+  logic [4:0] ko_shift_q;
+  logic       master_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kp_shift_q <= '0;
+      ki_shift_q <= '0;
+      ko_shift_q <= '0;
+      master_q   <= 1'b0;
+    end else begin
+      kp_shift_q <= cfg_i.tim_kp_shift;
+      ki_shift_q <= cfg_i.tim_ki_shift;
+      ko_shift_q <= cfg_i.tim_ko_shift;
+      master_q   <= master_i;
+    end
+  end
+
   ref_t                integ_exact;
   ref_t                integ_next;
   ref_t                phase_exact;
@@ -103,10 +123,10 @@ module dk_fv_sat_timing
   logic                event_d;
   logic                event_q;
 
-  assign integ_exact = ref_t'(u_timing.integ_q) + rnd(ref_t'(u_timing.avg_q), cfg_i.tim_ki_shift);
-  assign integ_clamp = !master_i && out32(integ_exact);
-  assign integ_next  = master_i ? ref_t'(u_timing.integ_q) : sat32(integ_exact);
-  assign phase_exact = ref_t'(u_timing.phase_q) + rnd(ref_t'(u_timing.avg_q), cfg_i.tim_kp_shift)
+  assign integ_exact = ref_t'(u_timing.integ_q) + rnd(ref_t'(u_timing.avg_q), ki_shift_q);
+  assign integ_clamp = !master_q && out32(integ_exact);
+  assign integ_next  = master_q ? ref_t'(u_timing.integ_q) : sat32(integ_exact);
+  assign phase_exact = ref_t'(u_timing.phase_q) + rnd(ref_t'(u_timing.avg_q), kp_shift_q)
                      + integ_next;
   assign phase_clamp = out32(phase_exact);
 
@@ -116,7 +136,7 @@ module dk_fv_sat_timing
 
     assign deviation       = u_timing.pair_dev_q[p];
     assign offset          = u_timing.offset_q[p];
-    assign offset_exact[p] = ref_t'(offset) + rnd(ref_t'(deviation), cfg_i.tim_ko_shift);
+    assign offset_exact[p] = ref_t'(offset) + rnd(ref_t'(deviation), ko_shift_q);
     assign offset_clamp[p] = out32(offset_exact[p]);
 
 `ifdef FORMAL
@@ -161,6 +181,12 @@ module dk_fv_sat_timing
       assert (!u_timing.integ_update || (ref_t'(u_timing.integ_d) == integ_next));
       assert (!u_timing.loop_update || (ref_t'(u_timing.phase_d) == phase_next));
       assert (tim_sat_evt == event_q);
+
+      // copies agree
+      assert (kp_shift_q == u_timing.kp_shift_q);
+      assert (ki_shift_q == u_timing.ki_shift_q);
+      assert (ko_shift_q == u_timing.ko_shift_q);
+      assert (master_q == u_timing.master_q);
     end
   end
 `endif
