@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test mutants synth syn-thp clean
+.PHONY: all lint elab test mutants synth syn-thp pnr clean
 
 all: lint elab test
 
@@ -70,6 +70,19 @@ syn-thp:
 
 syn-%:
 	bash syn/run_unit.sh $*
+
+# ============================================================================
+# Layout and gate-level reset check
+# ============================================================================
+
+pnr:
+	bash syn/pnr.sh
+
+pnr-%:
+	bash syn/pnr.sh $*
+
+gl-reset-%:
+	bash dv/gl/run.sh $*
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,58 @@
+# ============================================================================
+# config.mk : unit layout setup for the stock flow
+# ============================================================================
+
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
+
+# unit: rxcond, dfe, slicer, timing, regs, super or ckpt
+UNIT    ?= slicer
+
+# ============================================================================
+# Unit sizes
+# ============================================================================
+
+# Each unit is laid out as one pair where it is per pair. The units listed
+# here fit the machine at full size. dk_echo, dk_next, dk_ffe and the
+# precoder pair of dk_thp do not, and their tap counts are not parameters
+# of the RTL yet, so they have no entry.
+size_rxcond := ApBuild 0
+size_dfe    := ApBuild 0
+size_slicer := ApBuild 0
+size_timing := ApBuild 0
+size_regs   := ApBuild 0
+size_super  := ApBuild 0
+size_ckpt   := ApBuild 0
+
+ifeq ($(origin size_$(UNIT)),undefined)
+$(error config.mk: no layout size for unit $(UNIT))
+endif
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = dk_$(UNIT)
+export DESIGN_NICKNAME      = dk_$(UNIT)
+
+export VERILOG_FILES        = $(addprefix $(PNR_SRC)/,$(shell grep -E '^rtl/' $(PNR_SRC)/rtl/dk_dsp.f))
+export VERILOG_INCLUDE_DIRS = $(PNR_SRC)/rtl/pkg
+export VERILOG_TOP_PARAMS   = $(size_$(UNIT))
+export SDC_FILE             = $(PNR_DIR)/constraint.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+
+# The checkpoint banks are fakeram7_2048x39 macros (Liberty in ns).
+ifeq ($(UNIT),ckpt)
+export ADDITIONAL_LEFS      = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS      = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
+endif
+
+include $(PNR_DIR)/../flow.mk
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+# Adds the per-corner slack, cell and routing figures to the final report.
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final.tcl

@@ -1,0 +1,63 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : layout summary per unit from the flow reports
+# ============================================================================
+#
+# Usage: syn/pnr_report.py <layout folder> <unit> ...
+# Reads 6_pnr.rpt (written by syn/pnr/final.tcl) and 5_route_drc.rpt of each
+# unit and prints one line per unit. A missing report, an unparsed line, a
+# routing violation, an unrouted net or a negative slack fails the script.
+
+import re
+import sys
+from pathlib import Path
+
+KEYS = ["cells", "area", "setup WC", "hold WC", "setup BC", "hold BC", "unrouted"]
+DRC_LINES = re.compile(r"^(violation type:|\s*srcs:|\s*bbox\s*=|\s*comment:|\s*$)")
+
+
+def figures(reports):
+    values = {}
+    for line in (reports / "6_pnr.rpt").read_text().splitlines():
+        match = re.fullmatch(r"(cells|area|unrouted|(?:setup|hold) [A-Z]+)\s+(-?[0-9.]+)", line.strip())
+        if not match or match.group(1) in values:
+            raise ValueError(f"6_pnr.rpt: unparsed line: {line!r}")
+        values[match.group(1)] = float(match.group(2))
+    missing = [key for key in KEYS if key not in values]
+    if missing:
+        raise ValueError(f"6_pnr.rpt: no {', '.join(missing)}")
+
+    drc = 0
+    for line in (reports / "5_route_drc.rpt").read_text().splitlines():
+        if not DRC_LINES.match(line):
+            raise ValueError(f"5_route_drc.rpt: unparsed line: {line!r}")
+        drc += line.startswith("violation type:")
+    values["drc"] = drc
+    return values
+
+
+def main():
+    root = Path(sys.argv[1])
+    units = [unit.removeprefix("dk_") for unit in sys.argv[2:]]
+    print(f"{'unit':10} {'cells':>7} {'area um2':>9} {'WNS WC':>8} {'WHS WC':>8} "
+          f"{'WNS BC':>8} {'WHS BC':>8} {'DRC':>5} {'unrouted':>8}")
+    failed = False
+    for unit in units:
+        reports = root / unit / "reports" / "asap7" / f"dk_{unit}" / "base"
+        try:
+            v = figures(reports)
+        except (OSError, ValueError) as error:
+            print(f"dk_{unit:7} FAIL {error}")
+            failed = True
+            continue
+        slacks = [v["setup WC"], v["hold WC"], v["setup BC"], v["hold BC"]]
+        bad = min(slacks) < 0 or v["drc"] > 0 or v["unrouted"] > 0
+        failed |= bad
+        print(f"dk_{unit:7} {v['cells']:7.0f} {v['area']:9.1f} "
+              + " ".join(f"{slack:8.1f}" for slack in slacks)
+              + f" {v['drc']:5d} {v['unrouted']:8.0f}" + ("  FAIL" if bad else ""))
+    return 1 if failed or not units else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
