@@ -19,10 +19,11 @@ DRC_LINES = re.compile(r"^(violation type:|\s*srcs:|\s*bbox\s*=|\s*comment:|\s*$
 def figures(reports):
     values = {}
     for line in (reports / "6_pnr.rpt").read_text().splitlines():
-        match = re.fullmatch(r"(cells|area|unrouted|(?:setup|hold) [A-Z]+)\s+(-?[0-9.]+)", line.strip())
-        if not match or match.group(1) in values:
+        match = re.fullmatch(r"(cells|area|unrouted|(?:setup|hold)\s+[A-Z]+)\s+(-?[0-9.]+)", line.strip())
+        key = " ".join(match.group(1).split()) if match else None
+        if key is None or key in values:
             raise ValueError(f"6_pnr.rpt: unparsed line: {line!r}")
-        values[match.group(1)] = float(match.group(2))
+        values[key] = float(match.group(2))
     missing = [key for key in KEYS if key not in values]
     if missing:
         raise ValueError(f"6_pnr.rpt: no {', '.join(missing)}")

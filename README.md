@@ -112,6 +112,9 @@ suite on half the cores each.
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
+| `make pnr` | Layout of every unit that has a layout size, one after the other, and the layout summary |
+| `make pnr-<unit>` | Layout of one unit and its summary line |
+| `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
 
 ## Measured results
 
