@@ -105,7 +105,7 @@ The table below lists the findings of the first review.
      - moderate
      - Layout of the ap build at reduced taps is still about 570,000 cells.
      - Layout unit by unit, one pair each.
-     - Not run yet (``make pnr`` does not exist)
+     - ``make pnr-slicer`` and ``make pnr-rxcond`` (README, Layout); the other units not run yet
 
 3 Findings of the second review
 ===============================

@@ -14,9 +14,16 @@ is not built.
 
    * - Item
      - Effect
-   * - ``make pnr``
-     - Not built. ``make synth`` and ``make syn-<unit>`` run synthesis and
-       static timing before placement.
+   * - Layout (``make pnr``)
+     - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
+       ``make gl-reset-<unit>`` checks a unit netlist out of reset. Only
+       ``dk_slicer`` and ``dk_rxcond`` have been laid out and checked (README,
+       Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs``, ``dk_super`` and
+       ``dk_ckpt`` have a layout size but have not been run. ``dk_echo``,
+       ``dk_next``, ``dk_ffe`` and the precoder pair of ``dk_thp`` have no
+       layout size, because their tap counts are not parameters of the RTL
+       and at full size they are far beyond what the flow routes on these
+       machines. The whole block is not laid out.
    * - Formal proofs
      - The supervisor bound of the Interface Specification, section 15.5, is
        checked by a concurrent assertion in simulation only. No SymbiYosys
@@ -195,8 +202,9 @@ weaknesses found by probes and by reasoning.
        12 minutes), the adaptive tests (up to 3.5 minutes each) and the 37
        mutant rows beside the suite take most of it.
    * - Timing not measured
-     - Placement, routing, the fast corner and hold have not been run. The
-       synthesis figures of the README are taken before placement with ideal
+     - Setup and hold after routing at the slow and fast corners are
+       measured only for the units laid out (README, Layout). The synthesis
+       figures of the other units are taken before placement with ideal
        clocks and 500 ps port budgets.
    * - Area
      - The units of the full build add up to about 8.0 million cells before

@@ -42,13 +42,20 @@ export VERILOG_TOP_PARAMS   = $(size_$(UNIT))
 export SDC_FILE             = $(PNR_DIR)/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 
-# The checkpoint banks are fakeram7_2048x39 macros (Liberty in ns).
+# The checkpoint banks are fakeram7_2048x39 macros. Their Liberty is in ns,
+# so it is read after the cell libraries, whose ps set the SDC unit.
 ifeq ($(UNIT),ckpt)
 export ADDITIONAL_LEFS      = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS      = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 endif
 
 include $(PNR_DIR)/../flow.mk
+
+# The two macros are 166.6 um tall and make up most of the unit's area, so
+# a square core at the usual utilization would be shorter than a macro.
+ifeq ($(UNIT),ckpt)
+export CORE_UTILIZATION     = 15
+endif
 
 # ============================================================================
 # Reports

@@ -85,7 +85,7 @@ Built in this release:
   every episode. A rate change in a mode other than OFF invalidates the
   snapshots and raises the full-retrain request.
 
-Not built: `make pnr` and the formal proofs (see `doc/known_issues.rst`).
+Not built: the layout of most units and the formal proofs (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -199,3 +199,47 @@ replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, `dk_ckpt` in the ap build +1,125 ps, `dk_super`
 in the ap build 13,872 cells at +451 ps and `dk_regs` in the ap build 10,100
 cells at +1,244 ps.
+
+## Layout
+
+Each unit is placed and routed on its own by the stock OpenROAD flow for
+ASAP7 at 2,500 ps, from one config (`syn/pnr/config.mk`, the unit chosen by
+`UNIT`) and one SDC (`syn/pnr/constraint.sdc`). The SDC sets separate
+minimum and maximum input and output delays on every port, each with its
+reason, and contains no timing exception. Setup and hold are analysed and
+repaired at the slow (WC) and fast (BC) corners together. A step after the
+flow's final report writes the worst setup and hold slack of each corner, the
+cells and area without physical-only cells and the count of signal nets
+without a routed wire. `syn/pnr_report.py` reads that report and the
+router's DRC report, prints one line per unit and fails on a missing report,
+an unparsed line, a negative slack, a DRC violation or an unrouted net.
+
+`make gl-reset-<unit>` loads the routed netlist of a unit (or its
+synthesized netlist from `make syn-<unit>`) into Icarus with the ASAP7 cell
+models and no delays. Every flop starts at X. The testbench drives known
+random inputs, holds reset for 8 cycles, releases it and checks that the
+control outputs listed in `dv/gl/control.txt` (valid, mode, flags, events,
+requests, state and status) are known in reset and over the 64 cycles after
+it.
+
+Per-pair units are laid out as one pair. The table below gives the layout
+size of every unit.
+
+| Unit | Layout size |
+|------|-------------|
+| `dk_rxcond`, `dk_slicer`, `dk_dfe` | Full build, one pair |
+| `dk_timing`, `dk_regs`, `dk_super` | Full build, whole unit |
+| `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros |
+| `dk_echo`, `dk_next`, `dk_ffe`, `dk_thp` (one pair's precoder) | None. The tap counts are not parameters of the RTL, and at full size (219,000 to 808,000 cells) these units do not fit the machines |
+
+The table below lists the units laid out in this release (full build, slack
+in ps, area in um2 of standard cells and macros). `make gl-reset-<unit>`
+passed on the routed netlist of each.
+
+| Unit | Size | Cells | Area | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Make target |
+|------|------|-------|------|--------|--------|--------|--------|-----|----------|-------------|
+| `dk_slicer` | one pair | 5,241 | 648.9 | +146.6 | +19.0 | +872.1 | +14.4 | 0 | 0 | `make pnr-slicer` |
+
+`dk_dfe`, `dk_timing`, `dk_regs`, `dk_super` and `dk_ckpt` have a layout
+size but have not been laid out yet. `dk_echo`, `dk_next`, `dk_ffe` and the
+precoder pair of `dk_thp` have no layout size.
