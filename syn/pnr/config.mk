@@ -53,8 +53,14 @@ include $(PNR_DIR)/../flow.mk
 
 # The two macros are 166.6 um tall and make up most of the unit's area, so
 # a square core at the usual utilization would be shorter than a macro.
+#
+# The clock tree delays the macro clock pins to balance them, which leaves
+# the 50 ps hold time of the macro data pins close to zero slack after the
+# repair at global routing. A hold margin keeps it positive after detailed
+# routing (the first run ended at -1.5 ps at the fast corner without it).
 ifeq ($(UNIT),ckpt)
 export CORE_UTILIZATION     = 15
+export HOLD_SLACK_MARGIN    = 20
 endif
 
 # ============================================================================
