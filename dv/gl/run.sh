@@ -36,7 +36,7 @@ mkdir -p "$build"
 cells=$FLOW_HOME/platforms/asap7/verilog
 models=("$cells"/stdcell/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v
         "$cells"/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v)
-[[ $unit == ckpt ]] && models+=("$cells/fakeram7_2048x39.v")
+[[ $unit == ckpt ]] && models+=("$repo/dv/gl/fakeram7_2048x39.v")
 
 echo "gl-reset: dk_$unit from $netlist"
 python3 "$repo/dv/gl/gl_ports.py" "$netlist" "$unit" "$build/gl_ports.vh"
