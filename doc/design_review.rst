@@ -105,7 +105,7 @@ The table below lists the findings of the first review.
      - moderate
      - Layout of the ap build at reduced taps is still about 570,000 cells.
      - Layout unit by unit, one pair each.
-     - ``make pnr-slicer`` and ``make pnr-rxcond`` (README, Layout); the other units not run yet
+     - ``make pnr-slicer``, ``make pnr-rxcond`` and ``make pnr-ckpt`` (README, Layout); the other units not run yet
 
 3 Findings of the second review
 ===============================

@@ -17,12 +17,9 @@ is not built.
    * - Layout (``make pnr``)
      - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
        ``make gl-reset-<unit>`` checks a unit netlist out of reset. Only
-       ``dk_slicer`` and ``dk_rxcond`` have been laid out and checked (README,
-       Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs`` and ``dk_super`` have
-       a layout size but have not been run. A first layout of ``dk_ckpt``
-       ended 1.5 ps short of hold at the fast corner on a data pin of a RAM
-       macro, so its config now repairs hold with a 20 ps margin, and it has
-       not been laid out again with that config. ``dk_echo``,
+       ``dk_slicer``, ``dk_rxcond`` and ``dk_ckpt`` have been laid out and
+       checked (README, Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs`` and
+       ``dk_super`` have a layout size but have not been run. ``dk_echo``,
        ``dk_next``, ``dk_ffe`` and the precoder pair of ``dk_thp`` have no
        layout size, because their tap counts are not parameters of the RTL
        and at full size they are far beyond what the flow routes on these

@@ -239,12 +239,13 @@ passed on the routed netlist of each.
 | Unit | Size | Cells | Area | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Make target |
 |------|------|-------|------|--------|--------|--------|--------|-----|----------|-------------|
 | `dk_rxcond` | one pair | 7,411 | 930.0 | +164.5 | +14.2 | +1,167.9 | +7.4 | 0 | 0 | `make pnr-rxcond` |
+| `dk_ckpt` | whole, two macros | 4,278 | 7,249.5 | +323.7 | +60.1 | +942.1 | +8.1 | 0 | 0 | `make pnr-ckpt` |
 | `dk_slicer` | one pair | 5,241 | 648.9 | +146.6 | +19.0 | +872.1 | +14.4 | 0 | 0 | `make pnr-slicer` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
 accumulator. That of `dk_slicer` runs from `cfg_i` (MSE target) through the
 margin subtraction to `margin_o`, which has no output register.
 
-`dk_dfe`, `dk_timing`, `dk_regs`, `dk_super` and `dk_ckpt` have a layout
-size but have not been laid out yet. `dk_echo`, `dk_next`, `dk_ffe` and the
+`dk_dfe`, `dk_timing`, `dk_regs` and `dk_super` have a layout size but
+have not been laid out yet. `dk_echo`, `dk_next`, `dk_ffe` and the
 precoder pair of `dk_thp` have no layout size.
