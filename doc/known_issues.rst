@@ -14,9 +14,16 @@ is not built.
 
    * - Item
      - Effect
-   * - ``make pnr``
-     - Not built. ``make synth`` and ``make syn-<unit>`` run synthesis and
-       static timing before placement.
+   * - Layout (``make pnr``)
+     - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
+       ``make gl-reset-<unit>`` checks a unit netlist out of reset. Only
+       ``dk_slicer``, ``dk_rxcond`` and ``dk_ckpt`` have been laid out and
+       checked (README, Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs`` and
+       ``dk_super`` have a layout size but have not been run. ``dk_echo``,
+       ``dk_next``, ``dk_ffe`` and the precoder pair of ``dk_thp`` have no
+       layout size, because their tap counts are not parameters of the RTL
+       and at full size they are far beyond what the flow routes on these
+       machines. The whole block is not laid out.
    * - Formal proofs
      - The supervisor bound of the Interface Specification, section 15.5, is
        checked by a concurrent assertion in simulation only. No SymbiYosys
@@ -216,9 +223,20 @@ weaknesses found by probes and by reasoning.
        taken from their own estimate. The 30-minute wall budget on 8 cores is
        an estimate from the CPU time only.
    * - Timing not measured
-     - Placement, routing, the fast corner and hold have not been run. The
-       synthesis figures of the README are taken before placement with ideal
+     - Setup and hold after routing at the slow and fast corners are
+       measured only for the units laid out (README, Layout). The synthesis
+       figures of the other units are taken before placement with ideal
        clocks and 500 ps port budgets.
+   * - Unregistered unit output
+     - ``margin_o`` of ``dk_slicer`` is formed from ``cfg_i`` (MSE target)
+       and the MSE register without an output register. In layout it is the
+       unit's worst setup path, +146.6 ps with the 500 ps budgets of both
+       ports (``make pnr-slicer``).
+   * - Gate-level reset check
+     - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
+       models and no delays, so it shows X propagation only, not timing.
+       It checks the outputs listed for the unit in ``dv/gl/control.txt``
+       and leaves data outputs unchecked.
    * - Area
      - The units of the full build add up to about 8.0 million cells before
        placement (README), seven tenths of it in the echo and NEXT

@@ -85,7 +85,7 @@ Built in this release:
   every episode. A rate change in a mode other than OFF invalidates the
   snapshots and raises the full-retrain request.
 
-Not built: `make pnr` (see `doc/known_issues.rst`).
+Not built: the layout of most units (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -118,6 +118,9 @@ prints its wall and CPU time at the end.
 | `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
+| `make pnr` | Layout of every unit that has a layout size, one after the other, and the layout summary |
+| `make pnr-<unit>` | Layout of one unit and its summary line |
+| `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
 
 The table below gives the CPU time (user plus system) of each stage of
 `.ci/run`, measured on a shared 8-core machine. Its wall times were inflated
@@ -223,3 +226,57 @@ replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
 +1,462 ps, `dk_super` in the ap build 14,196 cells at +845 ps and `dk_regs` in
 the ap build 10,764 cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
+
+## Layout
+
+Each unit is placed and routed on its own by the stock OpenROAD flow for
+ASAP7 at 2,500 ps, from one config (`syn/pnr/config.mk`, the unit chosen by
+`UNIT`) and one SDC (`syn/pnr/constraint.sdc`). The SDC sets separate
+minimum and maximum input and output delays on every port, each with its
+reason, and contains no timing exception. Setup and hold are analysed and
+repaired at the slow (WC) and fast (BC) corners together. A step after the
+flow's final report writes the worst setup and hold slack of each corner, the
+cells and area without physical-only cells and the count of signal nets
+without a routed wire. `syn/pnr_report.py` reads that report and the
+router's DRC report, prints one line per unit and fails on a missing report,
+an unparsed line, a negative slack, a DRC violation or an unrouted net.
+
+`make gl-reset-<unit>` loads the routed netlist of a unit (or its
+synthesized netlist from `make syn-<unit>`) into Icarus with the ASAP7 cell
+models and no delays. Every flop starts at X. The testbench drives known
+random inputs, holds reset for 8 cycles, releases it and checks that the
+control outputs listed in `dv/gl/control.txt` (valid, mode, flags, events,
+requests, state and status) are known in reset and over the 64 cycles after
+it.
+
+Per-pair units are laid out as one pair. The table below gives the layout
+size of every unit.
+
+| Unit | Layout size |
+|------|-------------|
+| `dk_rxcond`, `dk_slicer`, `dk_dfe` | Full build, one pair |
+| `dk_timing`, `dk_regs`, `dk_super` | Full build, whole unit |
+| `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros |
+| `dk_echo`, `dk_next`, `dk_ffe`, `dk_thp` (one pair's precoder) | None. The tap counts are not parameters of the RTL, and at full size (219,000 to 808,000 cells) these units do not fit the machines |
+
+The table below lists the units laid out in this release (full build, slack
+in ps, area in um2 of standard cells and macros). `make gl-reset-<unit>`
+passed on the routed netlist of each.
+
+| Unit | Size | Cells | Area | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Make target |
+|------|------|-------|------|--------|--------|--------|--------|-----|----------|-------------|
+| `dk_rxcond` | one pair | 7,411 | 930.0 | +164.5 | +14.2 | +1,167.9 | +7.4 | 0 | 0 | `make pnr-rxcond` |
+| `dk_ckpt` | whole, two macros | 4,278 | 7,249.5 | +323.7 | +60.1 | +942.1 | +8.1 | 0 | 0 | `make pnr-ckpt` |
+| `dk_slicer` | one pair | 5,241 | 648.9 | +146.6 | +19.0 | +872.1 | +14.4 | 0 | 0 | `make pnr-slicer` |
+
+These three layouts were made from the RTL before every inter-unit signal
+left its unit from a register. `dk_slicer` (its margin output moved to
+`dk_regs`) and `dk_ckpt` (its bus request and events are now registered)
+have changed since and have not been laid out again. The worst setup path
+of `dk_rxcond` runs from `cfg_i` to the DC loop accumulator. That of
+`dk_slicer` ran from `cfg_i` (MSE target) through the margin subtraction to
+the unregistered `margin_o`, which the current RTL no longer has.
+
+`dk_dfe`, `dk_timing`, `dk_regs` and `dk_super` have a layout size but
+have not been laid out yet. `dk_echo`, `dk_next`, `dk_ffe` and the
+precoder pair of `dk_thp` have no layout size.
