@@ -227,11 +227,6 @@ weaknesses found by probes and by reasoning.
        measured only for the units laid out (README, Layout). The synthesis
        figures of the other units are taken before placement with ideal
        clocks and 500 ps port budgets.
-   * - Unregistered unit output
-     - ``margin_o`` of ``dk_slicer`` is formed from ``cfg_i`` (MSE target)
-       and the MSE register without an output register. In layout it is the
-       unit's worst setup path, +146.6 ps with the 500 ps budgets of both
-       ports (``make pnr-slicer``).
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
        models and no delays, so it shows X propagation only, not timing.
