@@ -193,14 +193,15 @@ weaknesses found by probes and by reasoning.
    * - Full-size synthesis
      - ``make synth`` finished its full-build runs of ``dk_echo`` (807,557
        cells, +290 ps), ``dk_next`` (606,981 cells, +271 ps) and the whole
-       ``dk_thp`` (917,856 cells, +34 ps) after 2.5 to 3.5 hours each in
-       technology mapping. The ap build of every unit and the remaining
-       full-build runs were stopped unfinished, so those units have figures
-       from ``make syn-<unit>`` only (README) and the ap build has none apart
-       from ``dk_ckpt``. The whole ``dk_thp`` figure predates the 16-bit
-       look-ahead coefficients and the carry-save products. Its one-pair
-       figure from ``make syn-thp`` is current (+204 ps), and a run of the
-       whole ``dk_thp`` in the ap build has not finished.
+       ``dk_thp`` (917,856 cells, +34 ps) in an earlier release, after 2.5 to
+       3.5 hours each in technology mapping. The remaining full-build runs
+       were stopped unfinished, so those units have figures from
+       ``make syn-<unit>`` only (README). The whole ``dk_thp`` figure of the
+       full build predates the 16-bit look-ahead coefficients and the
+       carry-save products and has not been run again. Its one-pair figure
+       from ``make syn-thp`` is current (+204 ps). In the ap build, only
+       ``dk_echo``, ``dk_next``, the whole ``dk_thp``, ``dk_ckpt``,
+       ``dk_super`` and ``dk_regs`` have figures.
    * - Cover points not hit
      - ``make coverage`` reaches 98.1 % of lines and 97.8 % of branches, but
        seven cover points of the test plan are not hit by ``make test``, so

@@ -214,11 +214,11 @@ add up to about 8.0 million cells (the full build without `dk_slicer`), with `dk
 `dk_next` making up seven tenths, far beyond
 what the stock flow places and routes on these machines (see
 `doc/known_issues.rst`). `make synth` runs every unit at full size in both
-builds from the same config and SDC. In this release its full-build runs of
-`dk_echo`, `dk_next` and the whole `dk_thp` finished (2.5 to 3.5 hours each
-in technology mapping on a shared machine, figures above). The ap build of
-every unit and the remaining full-build runs were stopped unfinished, so
-they have no `make synth` figures. The `dk_echo` and `dk_next` runs were
+builds from the same config and SDC. Its full-build runs of `dk_echo`,
+`dk_next` and the whole `dk_thp` finished in an earlier release (2.5 to 3.5
+hours each in technology mapping on a shared machine, figures above). The
+remaining full-build runs of `make synth` were stopped unfinished, so those
+units have `make syn-<unit>` figures only. The `dk_echo` and `dk_next` runs were
 made before their carry-save reducer and round-robin checker became shared
 modules. The reducer was proven equal to the old trees by induction, and the
 checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
@@ -226,6 +226,17 @@ replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
 +1,462 ps, `dk_super` in the ap build 14,196 cells at +845 ps and `dk_regs` in
 the ap build 10,764 cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
+
+The table below lists the ap build of the units whose size differs between
+the builds, each from one run of the same flow. The `dk_echo` and `dk_next`
+runs were made from the RTL before their saturation events left from a
+register, one flop and one OR gate per unit earlier.
+
+| Unit, ap build | Cells | Worst setup slack | Worst path | Make target |
+|----------------|-------|-------------------|------------|-------------|
+| `dk_echo` (one pair, 128 taps, with its update logic) | 235,113 | +442 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_AP=1` |
+| `dk_next` (one pair, three 32-tap cancellers) | 175,885 | +479 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_AP=1` |
+| `dk_thp` (whole, four pairs) | 552,258 | +506 ps | fold count register to a product register | `make syn-thp THP_TOP=dk_thp THP_AP=1` |
 
 ## Layout
 
