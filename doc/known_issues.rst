@@ -187,18 +187,25 @@ weaknesses found by probes and by reasoning.
        look-ahead coefficients and the carry-save products. Its one-pair
        figure from ``make syn-thp`` is current (+204 ps), and a run of the
        whole ``dk_thp`` in the ap build has not finished.
-   * - Cover points not hit
-     - ``make coverage`` reaches 98.1 % of lines and 97.8 % of branches, but
-       seven cover points of the test plan are not hit by ``make test``, so
-       the target and CI fail. No test initializes the FFE or the DFE in a
-       cycle of an update or of a bus write to it (``c_ffe_init_update``,
-       ``c_ffe_bus_init``, ``c_dfe_init_update``, ``c_dfe_bus_init``), writes
-       the timing phase or integrator over the bus in a cycle of its loop
-       update (``c_timing_bus_phase``, ``c_timing_bus_integ``), or writes a
-       precoder tap over the bus in the cycle its load word lands
-       (``c_thp_bus_load``). Whether each collision can occur at all has not
-       been analysed. Each needs a directed test, or, where the schedule
-       rules it out, a written reason and the point's removal.
+   * - Coverage figures not rerun
+     - The figures of the Test Plan, section 5, were measured before the
+       tests ``init_bus_collision``, ``timing_bus_collision`` and
+       ``thp_bus_load_collision`` were added and before the cover points of
+       an initialization meeting an update were removed, which leaves 41
+       cover points. The five points that those tests reach
+       (``c_ffe_bus_init``, ``c_dfe_bus_init``, ``c_timing_bus_phase``,
+       ``c_timing_bus_integ`` and ``c_thp_bus_load``) were hit on the
+       coverage build of the full harness in runs of the three tests alone.
+       ``make coverage`` has not been run in full since, so the line and
+       branch figures and the whole-suite count of hit cover points are not
+       measured.
+   * - Load word and bus write on one precoder tap
+     - The Interface Specification gives no order for a load word and a
+       coefficient-bus write that change the same precoder tap in one cycle.
+       The bit-exact model processes the load word first, so the tap takes the
+       bus value and the load word is not a duplicate. The design agrees with
+       the model in ``thp_bus_load_collision``, but the specification should
+       state the rule.
    * - CI time
      - ``.ci/run`` has not been run to the end on a clean clone since the
        suite moved to the coverage builds. On the shared machine the first

@@ -318,6 +318,25 @@ divergence and latency targets by their own tests.
      - The ``STATUS`` ready bit of a pair whose shadow is changed by a bus write
        landing in cycle ``L`` reads clear from ``L + 1`` through ``L + 64`` and
        set from ``L + 65``, at the fastest rate and at 2.5G.
+   * - ``init_bus_collision``
+     - With ``HOLDOFF`` at 1 the TRAIN strobe is placed so that the FFE and
+       DFE initialization at the TSET entry falls from three cycles before to
+       three cycles after the landing of a committed write to an FFE or DFE
+       tap. Read back in TSET, the tap holds the written value when the write
+       lands in or after the initialization cycle, and the initial value
+       (the cursor value of ``FFE_INIT`` or zero) when it lands earlier.
+   * - ``timing_bus_collision``
+     - With ``SCHED_EN`` clear and ``TIM_EN`` set the timing loop updates
+       ``PH`` and ``IN`` in every clock of a TRAIN link at one strobe per
+       clock. A committed write to either word lands in a cycle of its loop
+       update and reads back unchanged in the next cycle, and the loop is
+       shown to move the word again afterwards.
+   * - ``thp_bus_load_collision``
+     - A load word for an open set transfers from four cycles before to four
+       cycles after the landing of a committed write to the same precoder
+       tap. The tap always reads back the bus value. A word taken after the
+       landing is a duplicate and raises ``LOAD_ERR_CNT`` by one, and a word
+       taken in or before the landing cycle raises nothing.
    * - ``super_*`` (unit)
      - Every row of the recovery state table, every exit and its commands,
        the priorities at one strobe, the reference and margin limits, snapshot
@@ -557,8 +576,15 @@ The files below 95 % of lines or branches are ``dk_csa_reduce`` (8 of 27
 lines), ``dk_canc_err`` (42 of 55 lines), ``dk_coef_window`` (37 of 43
 branches) and ``dk_timing`` (82 of 93 branches). The unhit lines of the first
 two are constant functions (the tree shape and the offset table), which run
-during elaboration and never in simulation. They are counted, not excluded. Seven cover points are not hit, so ``make coverage`` fails. They
-are listed in the Known Issues, section 3.
+during elaboration and never in simulation. They are counted, not excluded.
+
+Of the seven cover points that the table counts as unhit, five are hit by
+``init_bus_collision``, ``timing_bus_collision`` and
+``thp_bus_load_collision`` on the coverage build of the full harness, in runs
+of those three tests alone. The other two, an initialization meeting an update
+in the FFE and in the DFE, were removed because the schedule never lets the
+two meet (section 5.2). ``make coverage`` has not been rerun in full since
+(Disko-DSP Known Issues, section 3).
 
 5.1 Exclusions
 --------------
@@ -605,11 +631,16 @@ instance reaches it.
    * - ``c_echo_bus_update``, ``c_next_bus_update``
      - A bus write lands in the block of echo or NEXT taps that an update
        writes in the same cycle.
-   * - ``c_ffe_bus_update``, ``c_ffe_init_update``, ``c_ffe_bus_init``
-     - A bus write and an update, an initialization and an update, and a bus
-       write and an initialization meet in the FFE in one cycle.
-   * - ``c_dfe_bus_update``, ``c_dfe_init_update``, ``c_dfe_bus_init``
-     - The same three collisions in the DFE.
+   * - ``c_ffe_bus_update``, ``c_ffe_bus_init``
+     - A bus write and an update, and a bus write and an initialization, meet
+       in the FFE in one cycle. An initialization never meets an update, so
+       that pair has no cover point. The initialization is written only in
+       the cycle after the strobe that enters TSET, with ``SCHED_EN`` set
+       (Interface Specification, section 13.3). The phase is then TSET, which
+       disables the FFE and DFE updates (section 13.2), and the recovery
+       supervisor is in IDLE outside DATA (section 15.4).
+   * - ``c_dfe_bus_update``, ``c_dfe_bus_init``
+     - The same two collisions in the DFE.
    * - ``c_timing_bus_phase``, ``c_timing_bus_integ``
      - A bus write to the phase or to the integrator in a cycle of its loop
        update.

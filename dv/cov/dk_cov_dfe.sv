@@ -11,7 +11,6 @@ module dk_cov_dfe (
 );
 
   c_dfe_bus_update:  cover property (@(posedge clk_i) rst_ni && bus_i && update_i);
-  c_dfe_init_update: cover property (@(posedge clk_i) rst_ni && init_i && update_i);
   c_dfe_bus_init:    cover property (@(posedge clk_i) rst_ni && bus_i && init_i);
 
 endmodule

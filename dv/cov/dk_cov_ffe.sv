@@ -11,7 +11,6 @@ module dk_cov_ffe (
 );
 
   c_ffe_bus_update:  cover property (@(posedge clk_i) rst_ni && bus_i && update_i);
-  c_ffe_init_update: cover property (@(posedge clk_i) rst_ni && init_i && update_i);
   c_ffe_bus_init:    cover property (@(posedge clk_i) rst_ni && bus_i && init_i);
 
 endmodule

@@ -111,6 +111,10 @@ def test_list(long_run=False):
         add(name, seed=16, timeout=600)
         add(name + "_ap", build="ap", seed=16, timeout=600)
 
+    # committed writes in the cycle of an equalizer initialization, a timing loop update or a load word
+    for name in ("init_bus_collision", "timing_bus_collision", "thp_bus_load_collision"):
+        add(name, seed=25)
+
     # adaptation from zero at every length, rate and build
     for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):
         for length in (30, 55, 100):
