@@ -347,6 +347,11 @@ A word is processed as follows, in this order:
 when its last word arrives is not an error by itself. It becomes one at the
 DATA entry (section 4.4).
 
+A load word and a coefficient-bus write that land on the same tap in one
+cycle are resolved in that order: the word is processed first (it is not a
+duplicate of the bus value), and the bus write then sets the tap and its
+valid bit, so the tap takes the bus value.
+
 4.6 Transmit history
 --------------------
 

@@ -214,13 +214,6 @@ weaknesses found by probes and by reasoning.
        ``make coverage`` has not been run in full since, so the line and
        branch figures and the whole-suite count of hit cover points are not
        measured.
-   * - Load word and bus write on one precoder tap
-     - The Interface Specification gives no order for a load word and a
-       coefficient-bus write that change the same precoder tap in one cycle.
-       The bit-exact model processes the load word first, so the tap takes the
-       bus value and the load word is not a duplicate. The design agrees with
-       the model in ``thp_bus_load_collision``, but the specification should
-       state the rule.
    * - CI time
      - ``.ci/run`` has not been run to the end on a clean clone since the
        suite moved to the coverage builds. On the shared machine the first
