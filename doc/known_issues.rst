@@ -202,27 +202,16 @@ weaknesses found by probes and by reasoning.
        from ``make syn-thp`` is current (+204 ps). In the ap build, only
        ``dk_echo``, ``dk_next``, the whole ``dk_thp``, ``dk_ckpt``,
        ``dk_super`` and ``dk_regs`` have figures.
-   * - Coverage figures not rerun
-     - The figures of the Test Plan, section 5, were measured before the
-       tests ``init_bus_collision``, ``timing_bus_collision`` and
-       ``thp_bus_load_collision`` were added and before the cover points of
-       an initialization meeting an update were removed, which leaves 41
-       cover points. The five points that those tests reach
-       (``c_ffe_bus_init``, ``c_dfe_bus_init``, ``c_timing_bus_phase``,
-       ``c_timing_bus_integ`` and ``c_thp_bus_load``) were hit on the
-       coverage build of the full harness in runs of the three tests alone.
-       ``make coverage`` has not been run in full since, so the line and
-       branch figures and the whole-suite count of hit cover points are not
-       measured.
    * - CI time
-     - ``.ci/run`` has not been run to the end on a clean clone since the
-       suite moved to the coverage builds. On the shared machine the first
-       attempt was stopped in the harness builds, whose construction code was
-       then compiled at -O2 and took over 30 CPU minutes. The stage figures
-       of the README add up to about 150 CPU minutes, inside the budget
-       of 200, with the mutant table estimated from two rows and the proofs
-       taken from their own estimate. The 30-minute wall budget on 8 cores is
-       an estimate from the CPU time only.
+     - ``.ci/run`` on a clean clone took 46 min 20 s of wall time on an
+       8-core machine, against a budget of 30 minutes, and 196.9 CPU minutes
+       against a budget of 200. The harness builds with coverage compile a
+       few very large generated files one core each, and the suite shares
+       the cores with the mutant table (76.5 CPU minutes for 36 rows). On a
+       2-core machine the run would take at least 100 minutes, close to the
+       120-minute limit of a landing. The coverage figures of that run
+       predate three directed tests, whose data were joined afterwards (Test
+       Plan, section 5).
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

@@ -550,10 +550,12 @@ a cover point is not hit, and prints both figures and every unhit cover
 point. CI computes the figures from the suite run itself, so the suite is
 not run twice.
 
-The table below gives the figures over the unit benches and the 165
-top-level tests of ``make test``, both builds, with ``make coverage``'s
-coverage builds. The unit part and each build's top-level tests were run
-separately into one data folder, and ``dv/cov/report.py`` was run on it.
+The table below gives the figures of one run of ``.ci/run`` on a clean clone
+(the unit benches and the 179 top-level tests of ``make test``, both builds),
+to which the data of the three tests ``init_bus_collision``,
+``timing_bus_collision`` and ``thp_bus_load_collision``, added after that
+run, were joined from a rebuilt coverage harness before
+``dv/cov/report.py`` was run.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -563,28 +565,20 @@ separately into one data folder, and ``dv/cov/report.py`` was run on it.
      - Measured
      - Target
    * - Lines
-     - 98.1 % (2,402 of 2,448)
+     - 98.3 % (2,472 of 2,514)
      - at least 90 %
    * - Branches
-     - 97.8 % (933 of 954)
+     - 98.6 % (970 of 984)
      - at least 90 %
    * - Cover points
-     - 36 of 43 hit
+     - 41 of 41 hit
      - every point
 
-The files below 95 % of lines or branches are ``dk_csa_reduce`` (8 of 27
-lines), ``dk_canc_err`` (42 of 55 lines), ``dk_coef_window`` (37 of 43
-branches) and ``dk_timing`` (82 of 93 branches). The unhit lines of the first
-two are constant functions (the tree shape and the offset table), which run
-during elaboration and never in simulation. They are counted, not excluded.
-
-Of the seven cover points that the table counts as unhit, five are hit by
-``init_bus_collision``, ``timing_bus_collision`` and
-``thp_bus_load_collision`` on the coverage build of the full harness, in runs
-of those three tests alone. The other two, an initialization meeting an update
-in the FFE and in the DFE, were removed because the schedule never lets the
-two meet (section 5.2). ``make coverage`` has not been rerun in full since
-(Disko-DSP Known Issues, section 3).
+Most unhit lines are constant functions (the tree shape of ``dk_csa_reduce``
+and the offset table of ``dk_canc_err``), which run during elaboration and
+never in simulation. They are counted, not excluded. Two cover points, an
+initialization meeting an update in the FFE and in the DFE, were removed
+because the schedule never lets the two meet (section 5.2).
 
 5.1 Exclusions
 --------------

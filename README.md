@@ -115,33 +115,25 @@ prints its wall and CPU time at the end.
 | `make coverage` | `make test` on coverage builds, then line, branch and cover point figures of the RTL, failing below 90 % or on an unhit cover point |
 | `make test-long` | Longer runs of the same tests, the long adaptation runs and the adaptive runs on the channel lengths that `make test` leaves out |
 | `make test-top-model` | The top-level tests with the model standing in for the design |
-| `make mutants` | Runs the mutant table (deliberate test bugs, 37 rows), each mutant on a copy of `rtl/` |
+| `make mutants` | Runs the mutant table (deliberate test bugs, 36 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
 | `make pnr` | Layout of every unit that has a layout size, one after the other, and the layout summary |
 | `make pnr-<unit>` | Layout of one unit and its summary line |
 | `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
 
-The table below gives the CPU time (user plus system) of each stage of
-`.ci/run`, measured on a shared 8-core machine. Its wall times were inflated
-by other jobs, so the CPU time is the budget figure. `.ci/run` was not run to
-the end on a clean clone, and the mutant figure is an estimate from two
-measured rows.
+One run of `.ci/run` on a clean clone of this release, on an 8-core machine
+with an empty HOME, took 46 min 20 s of wall time and 196.9 CPU minutes (user
+plus system, as it prints at its end), against a budget of 30 minutes and
+200 CPU minutes (see `doc/known_issues.rst`). The table below gives the
+measured parts of it.
 
-| Stage | Make target | CPU time |
-|-------|-------------|----------|
-| Lint and elaboration, both builds | `make lint elab` | 5.3 min |
-| Both top-level harnesses with coverage | `make tb-build COVERAGE=1` | 22.3 min (full 16.3, ap 6.0) |
-| Unit benches with coverage, built and run | `make test` (unit part) | 6.5 min |
-| Top-level tests on the coverage harnesses | `make coverage` | 40.1 min (full 27.6, ap 12.5) |
-| Proofs | `make formal` | about 12 min, not measured here |
-| Mutant table, 37 rows | `make mutants` | about 65 min (estimate) |
-| Total | `.ci/run` | about 150 min |
-
-A top-level mutant row took 227 CPU seconds with an empty compiler cache and
-48 seconds once the cache held the objects of an earlier copy. On 8 cores the
-total corresponds to about 25 minutes of wall time, against a budget of
-30 minutes and 200 CPU minutes.
+| Stage | Make target | Figure |
+|-------|-------------|--------|
+| Top-level tests on the coverage harnesses, 179 tests | `make coverage` | 54.7 CPU min, 178 passed, 1 known failure |
+| Proofs and their testbenches | `make formal` | 6 of 6 passed |
+| Mutant table, 36 rows | `make mutants` | 76.5 CPU min, 33 killed, 2 equivalent, 1 waived |
+| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.6 % of branches, 41 of 41 cover points |
 
 ## Measured results
 
