@@ -133,7 +133,7 @@ measured parts of it.
 | Top-level tests on the coverage harnesses, 179 tests | `make coverage` | 54.7 CPU min, 178 passed, 1 known failure |
 | Proofs and their testbenches | `make formal` | 6 of 6 passed |
 | Mutant table, 36 rows | `make mutants` | 76.5 CPU min, 33 killed, 2 equivalent, 1 waived |
-| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.6 % of branches, 41 of 41 cover points |
+| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.6 % of branches, 41 of 41 cover points with the data of three directed tests added after the run (Test Plan, section 5) |
 
 ## Measured results
 
