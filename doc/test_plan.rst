@@ -353,7 +353,8 @@ divergence and latency targets by their own tests.
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 ``rtl/`` and runs the test the row names. The rows are deliberate test bugs,
 never a switch in the design. They were drawn by ``dv/mutants/draw.sh`` (half
-from control logic) before any run, 37 rows over the eleven units. A row is
+from control logic) before any run, 37 rows over the eleven units, of which
+36 remain (a row leaves the table when its line is gone). A row is
 killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
