@@ -24,10 +24,16 @@ is not built.
        layout size, because their tap counts are not parameters of the RTL
        and at full size they are far beyond what the flow routes on these
        machines. The whole block is not laid out.
-   * - Formal proofs
-     - The supervisor bound of the Interface Specification, section 15.5, is
-       checked by a concurrent assertion in simulation only. No SymbiYosys
-       proof of the bound, the SECDED code or the tap update has been run.
+   * - Formal proofs, parts
+     - ``make formal`` proves the SECDED code, the bus arbitration, the
+       export stream, the canceller tap update, the saturation logic and the
+       supervisor bound (Test Plan, section 4). The DFE saturation proof
+       covers taps 1 and 48 and the FFE proof 4 of the 24 taps in CI, the ap
+       build of the DFE and timing loop is not proven, and the snapshot and
+       rollback requesters of ``dk_ckpt`` are covered by its unit testbench
+       only. ``dk_thp_macc`` and ``dk_dfe_csa`` each tie off a
+       combinational ``dk_csa_reduce`` in the same way, which one shared
+       wrapper could do.
 
 2 Failing tests
 ===============

@@ -84,6 +84,8 @@ Built in this release:
   full-retrain request, and the episode and recent-rollback limits that bound
   every episode. A rate change in a mode other than OFF invalidates the
   snapshots and raises the full-retrain request.
+- Unit boundaries: every signal from one unit to another leaves its unit
+  from a register, so each unit is timed and laid out on its own.
 
 Not built: the layout of most units (see `doc/known_issues.rst`).
 
