@@ -31,9 +31,7 @@ is not built.
        covers taps 1 and 48 and the FFE proof 4 of the 24 taps in CI, the ap
        build of the DFE and timing loop is not proven, and the snapshot and
        rollback requesters of ``dk_ckpt`` are covered by its unit testbench
-       only. ``dk_thp_macc`` and ``dk_dfe_csa`` each tie off a
-       combinational ``dk_csa_reduce`` in the same way, which one shared
-       wrapper could do.
+       only.
 
 2 Failing tests
 ===============
