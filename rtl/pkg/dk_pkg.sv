@@ -313,7 +313,8 @@ package dk_pkg;
     PhaseQcan = 3'd3,
     PhaseTset = 3'd4,
     PhaseTadp = 3'd5,
-    PhaseDtrk = 3'd6
+    PhaseDtrk = 3'd6,
+    PhaseTdfe = 3'd7
   } phase_e;
 
   localparam int unsigned CancShiftWidth = 6;
@@ -337,6 +338,29 @@ package dk_pkg;
     logic [AdaptStepWidth-1:0] dfe_shift;
     logic                      dfe_init;    // one-cycle pulse
   } adapt_t;
+
+  // training configuration from the register file to the supervisor
+  typedef struct packed {
+    logic        preset_en;      // initialization loads the preset registers
+    logic        ffe_pc;         // preconditioned FFE update in TRAIN
+    logic [15:0] ffe_hold;       // TDFE length in strobes
+    logic [15:0] train_limit;    // TDFE and TADP strobes / 256, 0: no limit
+    logic        gain_en;
+    logic        main_en;
+    logic        b1_en;
+    logic [3:0]  restart_limit;
+    logic [11:0] gain_min;       // 1/128 level per symbol
+    logic [11:0] gain_max;
+    logic [13:0] b1_window;      // precoder LSB
+  } train_cfg_t;
+
+  // training controls from the supervisor to the FFE and DFE
+  typedef struct packed {
+    logic preset;  // initialization pulses load the preset registers
+    logic ffe_pc;  // preconditioned FFE update
+  } train_ctl_t;
+
+  localparam int unsigned GuardGainWidth = 16;
 
   // adjoint error vector from dk_ffe to the cancellers of its pair
   localparam int unsigned AdjWidth = 16;

@@ -28,6 +28,7 @@ module dk_regs
 
   // configuration and coefficient window
   output cfg_t                                cfg_o,
+  output train_cfg_t                          train_cfg_o,
   output rec_cfg_t                            rec_cfg_o,
   output ckpt_inject_t                        ckpt_inject_o,
   output cbus_req_t                           cbus_req_o,
@@ -529,6 +530,9 @@ module dk_regs
       endcase
     end
   end
+
+  // training registers, not built yet
+  assign train_cfg_o = '0;
 
   logic unused_inputs;
   assign unused_inputs = ^pprot_i;

@@ -15,6 +15,7 @@ module dk_dfe
   input  ctrl_t                              ctrl_i,
   input  logic [1:0]                         pair_i,
   input  adapt_t                             adapt_i,
+  input  train_ctl_t                         train_i,
 
   // equalized values (c+16)
   input  logic                               ffe_valid_i,
@@ -33,6 +34,8 @@ module dk_dfe
   // filter bits for the export, index k = 1 .. 48
   output logic [DfeTaps:1][DfeFiltWidth-1:0] filt_o,
   output logic                               sat_evt_o,
+  output logic [GuardGainWidth-1:0]               gain_o,
+  output logic [DfeFiltWidth-1:0]            b1_preset_o,
 
   // coefficient bus
   input  cbus_req_t                          cbus_req_i,
@@ -578,8 +581,12 @@ module dk_dfe
 
   assign sat_evt_o = sat_evt_q;
 
+  // export guard measures, not built yet
+  assign gain_o      = '0;
+  assign b1_preset_o = '0;
+
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, adapt_i, tag18_q.flags};
+  assign unused_inputs = ^{train_i, ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, adapt_i, tag18_q.flags};
 
   // ==========================================================================
   // Assertions

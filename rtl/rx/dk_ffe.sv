@@ -15,6 +15,7 @@ module dk_ffe
   input  ctrl_t                             ctrl_i,
   input  cfg_t                              cfg_i,
   input  adapt_t                            adapt_i,
+  input  train_ctl_t                        train_i,
   input  logic [1:0]                        pair_i,
 
   // canceller output
@@ -39,6 +40,7 @@ module dk_ffe
   // adjoint error to the cancellers of the pair
   output adj_err_t                          adj_o,
   output logic                              sat_evt_o,
+  output logic                              main_tap_o,
 
   // coefficient bus
   input  cbus_req_t                         cbus_req_i,
@@ -439,8 +441,11 @@ module dk_ffe
 
   assign sat_evt_o = sat_evt_q;
 
+  // export guard measure, not built yet
+  assign main_tap_o = 1'b0;
+
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, req_word[9:TapIdxWidth],
+  assign unused_inputs = ^{train_i, ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, req_word[9:TapIdxWidth],
                            cfg_i, adapt_i};
 
   // ==========================================================================

@@ -18,6 +18,10 @@ module dk_super
   // receive path state
   input logic [NumPairs-1:0][MseWidth-1:0]                   mse_i,
   input logic [NumPairs-1:0][ DfeTaps-1:0][DfeFiltWidth-1:0] dfe_taps_i,
+  input train_cfg_t                                          train_cfg_i,
+  input logic [NumPairs-1:0]                                 ffe_main_tap_i,
+  input logic [NumPairs-1:0][GuardGainWidth-1:0]                  dfe_gain_i,
+  input logic [NumPairs-1:0][DfeFiltWidth-1:0]               dfe_b1_preset_i,
 
   // recovery inputs
   input rec_cfg_t                           rec_cfg_i,
@@ -35,7 +39,8 @@ module dk_super
   input ckpt_status_t                       ckpt_status_i,
 
   // controls to every pair
-  output adapt_t adapt_o,
+  output adapt_t     adapt_o,
+  output train_ctl_t train_o,
 
   // checkpoint commands and retrain requests
   output ckpt_cmd_t ckpt_cmd_o,
@@ -177,5 +182,11 @@ module dk_super
     a_rollback_frozen,
     (rec_status_o.state == RecRollback) |-> !(adapt_o.echo_en || adapt_o.next_en
              || adapt_o.ffe_en || adapt_o.dfe_upd), clk_i, rst_ni)
+
+  // training controls and export guard, not built yet
+  assign train_o = '0;
+
+  logic unused_train;
+  assign unused_train = ^{train_cfg_i, ffe_main_tap_i, dfe_gain_i, dfe_b1_preset_i};
 
 endmodule

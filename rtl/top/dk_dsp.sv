@@ -87,6 +87,11 @@ module dk_dsp
   exp_evt_t                                                       exp_evt;
   super_status_t                                                  super_status;
   logic          [   NumPairs-1:0][DfeTaps-1:0][DfeFiltWidth-1:0] dfe_taps;
+  train_cfg_t                                                     train_cfg;
+  train_ctl_t                                                     train_ctl;
+  logic          [   NumPairs-1:0]                                ffe_main_tap;
+  logic          [   NumPairs-1:0][GuardGainWidth-1:0]              dfe_gain;
+  logic          [   NumPairs-1:0][DfeFiltWidth-1:0]              dfe_b1_preset;
   logic                                                           full_retrain_set;
 
   // recovery configuration, events and status
@@ -297,6 +302,7 @@ module dk_dsp
       .ctrl_i      (ctrl),
       .cfg_i       (cfg),
       .adapt_i     (adapt),
+      .train_i     (train_ctl),
       .pair_i      (2'(p)),
       .canc_valid_i(canc_valid),
       .canc_mode_i (canc_mode),
@@ -313,6 +319,7 @@ module dk_dsp
       .err_i       (slc_err[p]),
       .adj_o       (adj_err[p]),
       .sat_evt_o   (ffe_sat[p]),
+      .main_tap_o  (ffe_main_tap[p]),
       .cbus_req_i  (cbus_req),
       .cbus_rsp_o  (cbus_rsp[3*NumPairs+p])
     );
@@ -325,6 +332,7 @@ module dk_dsp
       .ctrl_i      (ctrl),
       .pair_i      (2'(p)),
       .adapt_i     (adapt),
+      .train_i     (train_ctl),
       .ffe_valid_i (ffe_valid),
       .ffe_mode_i  (ffe_mode),
       .ffe_flags_i (ffe_flags),
@@ -336,6 +344,8 @@ module dk_dsp
       .sum_soft_o  (sum_soft),
       .sum_unfold_o(sum_unfold),
       .filt_o      (dfe_taps[p]),
+      .gain_o      (dfe_gain[p]),
+      .b1_preset_o (dfe_b1_preset[p]),
       .sat_evt_o   (dfe_sat[p]),
       .cbus_req_i  (cbus_req),
       .cbus_rsp_o  (cbus_rsp[4*NumPairs+p])
@@ -426,6 +436,7 @@ module dk_dsp
     .pready_o      (pready_o),
     .pslverr_o     (pslverr_o),
     .cfg_o         (cfg),
+    .train_cfg_o   (train_cfg),
     .rec_cfg_o     (rec_cfg),
     .ckpt_inject_o (ckpt_inject),
     .cbus_req_o    (apb_req),
@@ -466,7 +477,12 @@ module dk_dsp
     .cfg_i              (cfg),
     .mse_i              (mse),
     .dfe_taps_i         (dfe_taps),
+    .train_cfg_i        (train_cfg),
+    .ffe_main_tap_i     (ffe_main_tap),
+    .dfe_gain_i         (dfe_gain),
+    .dfe_b1_preset_i    (dfe_b1_preset),
     .adapt_o            (adapt),
+    .train_o            (train_ctl),
     .ex_valid_o         (ex_valid_o),
     .ex_ready_i         (ex_ready_i),
     .ex_pair_o          (ex_pair_o),
