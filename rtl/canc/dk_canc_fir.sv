@@ -9,8 +9,8 @@ module dk_canc_fir
 #(
   parameter bit          ApBuild = 1'b0,
   parameter int unsigned Taps    = echo_taps_of(ApBuild),
-  localparam int unsigned Lanes   = lanes_of(ApBuild),
-  localparam int unsigned HistLen = hist_len_of(ApBuild)
+  parameter int unsigned HistLen = hist_len_of(ApBuild),
+  localparam int unsigned Lanes   = lanes_of(ApBuild)
 ) (
   input  logic                                    clk_i,
   // assertions disable on the reset, which Verilator counts as a synchronous use

@@ -9,8 +9,8 @@ module dk_canc_lms
 #(
   parameter bit          ApBuild = 1'b0,
   parameter int unsigned Taps    = echo_taps_of(ApBuild),
+  parameter int unsigned HistLen = hist_len_of(ApBuild),
   localparam int unsigned Lanes       = lanes_of(ApBuild),
-  localparam int unsigned HistLen     = hist_len_of(ApBuild),
   localparam int unsigned BlockTaps   = Taps / CancBlocks,
   localparam int unsigned BlockWidth  = $clog2(CancBlocks),
   localparam int unsigned OffsetCount = canc_offset_count(ApBuild),

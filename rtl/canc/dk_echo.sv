@@ -7,10 +7,10 @@
 module dk_echo
   import dk_pkg::*;
 #(
-  parameter bit ApBuild = 1'b0,
-  localparam int unsigned Lanes    = lanes_of(ApBuild),
-  localparam int unsigned HistLen  = hist_len_of(ApBuild),
-  localparam int unsigned EchoTaps = echo_taps_of(ApBuild),
+  parameter bit          ApBuild   = 1'b0,
+  parameter int unsigned EchoTaps  = echo_taps_of(ApBuild),
+  localparam int unsigned Lanes     = lanes_of(ApBuild),
+  localparam int unsigned HistLen   = EchoTaps + canc_offset_max(ApBuild) + Lanes - 1,
   localparam int unsigned BlockTaps = EchoTaps / CancBlocks
 ) (
   input  logic                                             clk_i,
@@ -123,7 +123,8 @@ module dk_echo
 
   dk_canc_fir #(
     .ApBuild (ApBuild),
-    .Taps    (EchoTaps)
+    .Taps    (EchoTaps),
+    .HistLen (HistLen)
   ) u_fir (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -277,7 +278,8 @@ module dk_echo
 
   dk_canc_lms #(
     .ApBuild (ApBuild),
-    .Taps    (EchoTaps)
+    .Taps    (EchoTaps),
+    .HistLen (HistLen)
   ) u_lms (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

@@ -7,10 +7,14 @@
 module dk_next
   import dk_pkg::*;
 #(
-  parameter bit ApBuild = 1'b0,
-  localparam int unsigned Lanes    = lanes_of(ApBuild),
-  localparam int unsigned HistLen  = hist_len_of(ApBuild),
-  localparam int unsigned NextTaps  = next_taps_of(ApBuild),
+  parameter bit          ApBuild    = 1'b0,
+  parameter int unsigned NextTaps   = next_taps_of(ApBuild),
+  // the echo window sets the length of the aggressor histories
+  parameter int unsigned EchoTaps   = echo_taps_of(ApBuild),
+  // one canceller per aggressor, fewer only in a reduced layout
+  parameter int unsigned Cancellers = NumAggressor,
+  localparam int unsigned Lanes     = lanes_of(ApBuild),
+  localparam int unsigned HistLen   = EchoTaps + canc_offset_max(ApBuild) + Lanes - 1,
   localparam int unsigned BlockTaps = NextTaps / CancBlocks
 ) (
   input  logic                                                 clk_i,
@@ -23,11 +27,11 @@ module dk_next
 
   // aggressor histories
   input  logic                                                 hist_valid_i,
-  input  logic [NumAggressor-1:0][HistLen-1:0][DacWidth-1:0]   hist_i,
+  input  logic [Cancellers-1:0][HistLen-1:0][DacWidth-1:0]     hist_i,
 
   // replicas
   output logic                                                 rep_valid_o,
-  output logic [NumAggressor-1:0][Lanes-1:0][ReplicaWidth-1:0] rep_o,
+  output logic [Cancellers-1:0][Lanes-1:0][ReplicaWidth-1:0]   rep_o,
   output logic                                                 sat_evt_o,
 
   // adaptation: the pair's canceller output and adjoint error
@@ -52,14 +56,14 @@ module dk_next
   // Coefficients
   // ==========================================================================
 
-  logic [NumAggressor-1:0][NextTaps-1:0][CancFiltWidth-1:0]       filt;
+  logic [Cancellers-1:0][NextTaps-1:0][CancFiltWidth-1:0]         filt;
   logic                                                           upd_apply;
   logic [BlockWidth-1:0]                                          upd_block;
-  logic [NumAggressor-1:0][BlockTaps-1:0][CancGradWidth-1:0]      upd_grad;
+  logic [Cancellers-1:0][BlockTaps-1:0][CancGradWidth-1:0]        upd_grad;
   logic                                                           upd_sat;
 
   dk_canc_coef #(
-    .Sets      (NumAggressor),
+    .Sets      (Cancellers),
     .Taps      (NextTaps),
     .SetStride (int'(CbusNextStride)),
     .Base      (CbusNextBase)
@@ -81,13 +85,14 @@ module dk_next
   // Cancellers
   // ==========================================================================
 
-  logic [NumAggressor-1:0] rep_valid;
-  logic [NumAggressor-1:0] rep_sat;
+  logic [Cancellers-1:0] rep_valid;
+  logic [Cancellers-1:0] rep_sat;
 
-  for (genvar j = 0; j < NumAggressor; j++) begin : g_canc
+  for (genvar j = 0; j < Cancellers; j++) begin : g_canc
     dk_canc_fir #(
       .ApBuild (ApBuild),
-      .Taps    (NextTaps)
+      .Taps    (NextTaps),
+      .HistLen (HistLen)
     ) u_fir (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -142,10 +147,11 @@ module dk_next
     .wr_flagged_o  (upd_flagged)
   );
 
-  for (genvar j = 0; j < NumAggressor; j++) begin : g_lms
+  for (genvar j = 0; j < Cancellers; j++) begin : g_lms
     dk_canc_lms #(
       .ApBuild (ApBuild),
-      .Taps    (NextTaps)
+      .Taps    (NextTaps),
+      .HistLen (HistLen)
     ) u_lms (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -215,7 +221,12 @@ module dk_next
              clk_i, rst_ni)
 `endif
 
-  `DK_ASSERT(a_cancellers_aligned, rep_valid == {NumAggressor{rep_valid[0]}}, clk_i, rst_ni)
+  // the bus map holds one coefficient set per aggressor
+  if (Cancellers < 1 || Cancellers > NumAggressor) begin : g_cancellers_check
+    $error("dk_next: the canceller count must lie between one and the aggressor count");
+  end
+
+  `DK_ASSERT(a_cancellers_aligned, rep_valid == {Cancellers{rep_valid[0]}}, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_rep_valid_known, rep_valid_o, clk_i, rst_ni)
   `DK_ASSERT(a_rep_known, rep_valid_o |-> !$isunknown(rep_o), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_evt_known, sat_evt_o, clk_i, rst_ni)
