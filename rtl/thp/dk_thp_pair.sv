@@ -11,7 +11,9 @@ module dk_thp_pair
   parameter int unsigned LookFrac  = 16,
   parameter int unsigned CWidth    = 21,
   parameter int unsigned N2Width   = 13,
-  localparam int unsigned AccTaps  = ThpLookTaps - Lanes
+  parameter int unsigned Taps      = ThpTaps,
+  localparam int unsigned LookTaps = Taps + 2,
+  localparam int unsigned AccTaps  = LookTaps - Lanes
 ) (
   input  logic                                   clk_i,
   // the assertion macros also sample the reset, in disable iff
@@ -25,7 +27,7 @@ module dk_thp_pair
   input  logic                                   load_ready_i,
   input  logic [ThpCoefWidth-1:0]                prep_b1_i,
   input  logic [N2Width-1:0]                     prep_n2_i,
-  input  logic [ThpLookTaps:2][CWidth-1:0]       prep_c_i,
+  input  logic [LookTaps:2][CWidth-1:0]          prep_c_i,
 
   // mapped vector, one clock before the recursion
   input  logic                                   valid_i,
@@ -98,12 +100,12 @@ module dk_thp_pair
 
   // Every Ck product is subtracted, so the live set holds -Ck and the
   // products are added.
-  logic [ThpCoefWidth-1:0]          b1_q;
-  logic [N2Width-1:0]               n2_q;
-  logic [ThpLookTaps:2][CWidth-1:0] c_q;
-  logic [ThpLookTaps:2][CWidth-1:0] c_neg;
+  logic [ThpCoefWidth-1:0]       b1_q;
+  logic [N2Width-1:0]            n2_q;
+  logic [LookTaps:2][CWidth-1:0] c_q;
+  logic [LookTaps:2][CWidth-1:0] c_neg;
 
-  for (genvar k = 2; k <= ThpLookTaps; k++) begin : g_neg
+  for (genvar k = 2; k <= LookTaps; k++) begin : g_neg
     assign c_neg[k] = -prep_c_i[k];
   end
 
@@ -385,7 +387,7 @@ module dk_thp_pair
   // products of the previous vector's outputs, and the older sums one clock on
   for (genvar j = 0; j < AccTaps; j++) begin : g_acc
     localparam int unsigned First    = j + Lanes + 1;
-    localparam int unsigned Products = (Lanes == 2 && First < ThpLookTaps) ? 2 : 1;
+    localparam int unsigned Products = (Lanes == 2 && First < LookTaps) ? 2 : 1;
 
     logic [Products-1:0][CWidth-1:0] coef;
     logic [Products-1:0][9:0]        code;
@@ -501,6 +503,11 @@ module dk_thp_pair
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  // the level terms read the accumulator Lanes taps past the loop
+  if (AccTaps < 2 * Lanes) begin : g_taps_check
+    $error("dk_thp_pair: the tap count must be at least twice the lane count");
+  end
 
   `DK_ASSERT(a_state_zero_outside_data,
              (s3_valid_q && !s3_data_q) |=> (x_q == '0 && idx_q == '0 && acc_q == '0
