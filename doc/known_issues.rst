@@ -18,12 +18,15 @@ is not built.
      - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
        ``make gl-reset-<unit>`` checks a unit netlist out of reset. Only
        ``dk_slicer``, ``dk_rxcond`` and ``dk_ckpt`` have been laid out and
-       checked (README, Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs`` and
-       ``dk_super`` have a layout size but have not been run. ``dk_echo``,
-       ``dk_next``, ``dk_ffe`` and the precoder pair of ``dk_thp`` have no
-       layout size, because their tap counts are not parameters of the RTL
-       and at full size they are far beyond what the flow routes on these
-       machines. The whole block is not laid out.
+       checked (README, Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs``,
+       ``dk_super``, ``dk_echo``, ``dk_next`` and the precoder pair
+       ``dk_thp_pair`` have a layout size but have not been run. The last
+       three are laid out with fewer taps, and ``dk_next`` with one of its
+       three cancellers, because three cancellers of 8 taps, the fewest the
+       round robin allows, synthesize to 87,742 cells. Their fan-out paths
+       are shorter than at full size. ``dk_ffe`` has no layout size, because
+       its tap count is not a parameter of the RTL yet. The whole block is
+       not laid out.
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the

@@ -7,8 +7,9 @@
 # Units: thp (default), rxcond, echo, next, ffe, dfe, slicer, timing, super,
 # regs, ckpt and canc_fir.
 # THP_TOP and THP_AP select the precoder top and build, UNIT_AP the build of
-# the other units and UNIT_TAPS the tap count of canc_fir. NUM_CORES defaults
-# to the core count of the machine.
+# the other units and UNIT_TAPS the tap count of canc_fir. UNIT_LAYOUT=1
+# takes the unit at its layout size from syn/pnr/config.mk instead, which
+# also knows thp_pair. NUM_CORES defaults to the core count of the machine.
 
 set -euo pipefail
 
@@ -21,14 +22,20 @@ if [[ $# -gt 0 && $1 != */* ]]; then
   unit=${1#dk_}
   shift
 fi
-if [[ " ${units[*]} " != *" $unit "* ]]; then
+layout=${UNIT_LAYOUT:-0}
+if [[ $layout != 1 && " ${units[*]} " != *" $unit "* ]]; then
   echo "run_unit.sh: unknown unit $unit (known: ${units[*]})" >&2
   exit 1
 fi
 
 # per-unit settings
 cores=${NUM_CORES:-$(nproc)}
-if [[ $unit == thp ]]; then
+if [[ $layout == 1 ]]; then
+  default_work=${TMPDIR:-/tmp}/dk_syn/${unit}_layout
+  top=dk_$unit
+  config=$repo/syn/pnr/config.mk
+  vars=("UNIT=$unit" "PNR_SRC=$repo")
+elif [[ $unit == thp ]]; then
   default_work=${TMPDIR:-/tmp}/dk_syn/thp
   top=${THP_TOP:-dk_thp_pair}
   config=$repo/syn/thp/config.mk
@@ -81,7 +88,7 @@ report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1
 puts "worst endpoints:"
 report_checks -path_delay max -group_path_count 20 -format end -digits 1
 set loop [get_cells -quiet {x_q* x_next* idx_q* idx_next*}]
-if {"$unit" eq "thp" && [llength \$loop] > 0} {
+if {[string match thp* "$unit"] && [llength \$loop] > 0} {
   puts "precoder loop (paths ending at the X and fold-index registers):"
   report_checks -path_delay max -to \$loop -format end -digits 1
 }

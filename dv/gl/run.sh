@@ -6,8 +6,8 @@
 # Usage: dv/gl/run.sh <unit>
 # GL_NETLIST names the netlist. Without it the routed netlist of syn/pnr.sh
 # (in PNR_DIR) is taken, else the synthesized one of syn/run_unit.sh (in
-# SYN_DIR), each at its script's default. No netlist, a build error or a
-# missing PASS line fails the check.
+# SYN_DIR) at the layout size, else at full size, each at its script's
+# default. No netlist, a build error or a missing PASS line fails the check.
 
 set -euo pipefail
 
@@ -15,11 +15,12 @@ repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 unit=${1#dk_}
 tmp=${TMPDIR:-/tmp}
 pnr=${PNR_DIR:-$tmp/dk_pnr}/$unit/results/asap7/dk_$unit/base/6_final.v
+layout=${SYN_DIR:-$tmp/dk_syn/${unit}_layout}/results/asap7/dk_$unit/base/1_2_yosys.v
 syn=${SYN_DIR:-$tmp/dk_syn/$unit}/results/asap7/dk_${unit}_ap0/base/1_2_yosys.v
 
 netlist=${GL_NETLIST:-}
 if [[ -z $netlist ]]; then
-  for candidate in "$pnr" "$syn"; do
+  for candidate in "$pnr" "$layout" "$syn"; do
     if [[ -f $candidate ]]; then
       netlist=$candidate
       break
@@ -27,7 +28,7 @@ if [[ -z $netlist ]]; then
   done
 fi
 if [[ -z $netlist || ! -f $netlist ]]; then
-  echo "gl-reset: no netlist of dk_$unit (looked for $pnr and $syn)" >&2
+  echo "gl-reset: no netlist of dk_$unit (looked for $pnr, $layout and $syn)" >&2
   exit 1
 fi
 

@@ -5,24 +5,32 @@
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
-# unit: rxcond, dfe, slicer, timing, regs, super or ckpt
+# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next or
+# thp_pair (one pair's precoder of dk_thp)
 UNIT    ?= slicer
 
 # ============================================================================
 # Unit sizes
 # ============================================================================
 
-# Each unit is laid out as one pair where it is per pair. The units listed
-# here fit the machine at full size. dk_echo, dk_next, dk_ffe and the
-# precoder pair of dk_thp do not, and their tap counts are not parameters
-# of the RTL yet, so they have no entry.
-size_rxcond := ApBuild 0
-size_dfe    := ApBuild 0
-size_slicer := ApBuild 0
-size_timing := ApBuild 0
-size_regs   := ApBuild 0
-size_super  := ApBuild 0
-size_ckpt   := ApBuild 0
+# Each unit is laid out as one pair where it is per pair. The first group
+# fits the machine at full size. The cancellers and the precoder pair are
+# laid out with fewer taps and the same pipeline stages. Eight taps are the
+# fewest the round robin allows, and three such NEXT cancellers come to
+# about 88,000 cells, so dk_next keeps one, on a history as long as its
+# own window. The precoder pair at 8 taps came to 56,000 cells, so it has
+# 4, the fewest its level terms allow. dk_ffe has no entry yet.
+size_rxcond   := ApBuild 0
+size_dfe      := ApBuild 0
+size_slicer   := ApBuild 0
+size_timing   := ApBuild 0
+size_regs     := ApBuild 0
+size_super    := ApBuild 0
+size_ckpt     := ApBuild 0
+
+size_echo     := ApBuild 0 EchoTaps 8
+size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
+size_thp_pair := Lanes 2 Taps 4
 
 ifeq ($(origin size_$(UNIT)),undefined)
 $(error config.mk: no layout size for unit $(UNIT))

@@ -247,22 +247,74 @@ router's DRC report, prints one line per unit and fails on a missing report,
 an unparsed line, a negative slack, a DRC violation or an unrouted net.
 
 `make gl-reset-<unit>` loads the routed netlist of a unit (or its
-synthesized netlist from `make syn-<unit>`) into Icarus with the ASAP7 cell
-models and no delays. Every flop starts at X. The testbench drives known
-random inputs, holds reset for 8 cycles, releases it and checks that the
-control outputs listed in `dv/gl/control.txt` (valid, mode, flags, events,
-requests, state and status) are known in reset and over the 64 cycles after
-it.
+synthesized netlist from `make syn-<unit>`, at the layout size if there is
+one) into Icarus with the ASAP7 cell models and no delays. Every flop starts
+at X. The testbench drives known random inputs, holds reset for 8 cycles,
+releases it and checks that the control outputs listed in
+`dv/gl/control.txt` (valid, mode, flags, events, requests, state and status)
+are known in reset and over the 64 cycles after it. The precoder pair has no
+control output, so its two code outputs are checked instead.
 
-Per-pair units are laid out as one pair. The table below gives the layout
-size of every unit.
+Per-pair units are laid out as one pair. The cancellers and the precoder
+pair do not fit the machines at full size (252,000 to 808,000 cells), so
+they are laid out with fewer taps, set by parameters whose defaults give the
+full size. The table below gives the layout size of every unit and the
+parameters that `syn/pnr/config.mk` sets.
 
-| Unit | Layout size |
-|------|-------------|
-| `dk_rxcond`, `dk_slicer`, `dk_dfe` | Full build, one pair |
-| `dk_timing`, `dk_regs`, `dk_super` | Full build, whole unit |
-| `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros |
-| `dk_echo`, `dk_next`, `dk_ffe`, `dk_thp` (one pair's precoder) | None. The tap counts are not parameters of the RTL, and at full size (219,000 to 808,000 cells) these units do not fit the machines |
+| Unit | Layout size | Parameters |
+|------|-------------|------------|
+| `dk_rxcond`, `dk_slicer`, `dk_dfe` | Full build, one pair | `ApBuild 0` |
+| `dk_timing`, `dk_regs`, `dk_super` | Full build, whole unit | `ApBuild 0` |
+| `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros | `ApBuild 0` |
+| `dk_echo` | Full build, one pair, 8 taps | `ApBuild 0 EchoTaps 8` |
+| `dk_next` | Full build, one pair, one 8-tap canceller of the three, on an 89-code history | `ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1` |
+| `dk_thp_pair` | One pair's precoder recursion and output stages, two lanes, 4 taps | `Lanes 2 Taps 4` |
+| `dk_ffe` | None. Its tap count is not a parameter of the RTL yet | |
+
+A reduced size has the register stages and control logic of the full size.
+Each replica tree keeps its three register stages, with 4 levels of 3:2
+compressors between them at 8 taps against 13 at 256 taps and 10 at 64
+taps. The update keeps eight round-robin blocks, each now of one tap, and
+the regressor read keeps its block and offset multiplexers over the history
+of the largest update offset. The error sequencing, the saturation and event
+logic and the bus port are unchanged. The following differences remain:
+
+- A set of 8 taps fills only part of its address stride, so the bus decode
+  gains a tap range compare that the full sizes do not need.
+- The rate select and the update controls drive far fewer loads, so the
+  fan-out paths are shorter than at full size.
+- `dk_next` keeps one canceller, because three of 8 taps (the fewest the
+  round robin allows) synthesize to 87,742 cells. Its set decode then
+  compares against one set, and its saturation event takes one flag instead
+  of three.
+- The precoder pair keeps the loop, the level terms, the accumulator taps
+  of two products and of one and the output stages, with 4 accumulator taps
+  instead of 48. The shadow set and the preparation engine stay in `dk_thp`
+  and are not in the pair.
+
+The table below gives the rule that each size parameter must meet.
+Elaboration stops with an error on a value that breaks it.
+
+| Parameter | Unit | Rule |
+|-----------|------|------|
+| `EchoTaps` | `dk_echo` | A power of two, at least 8, so every round-robin block holds whole taps |
+| `NextTaps` | `dk_next` | A power of two, at least 8 |
+| `EchoTaps` | `dk_next` | At least `NextTaps`, so the histories cover the largest update window |
+| `Cancellers` | `dk_next` | 1 to 3 |
+| `Taps` | `dk_thp_pair` | At least twice `Lanes` |
+
+The table below lists synthesis and slow-corner timing of the reduced units
+at their layout size, from the layout config and its SDC, whose maximum port
+delays equal the 500 ps budgets of the synthesis tables above.
+
+| Unit, layout size | Cells | Worst setup slack | Worst path | Make target |
+|-------------------|-------|-------------------|------------|-------------|
+| `dk_echo`, 8 taps | 35,169 | +574 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_LAYOUT=1` |
+| `dk_next`, one 8-tap canceller | 29,980 | +564 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_LAYOUT=1` |
+| `dk_thp_pair`, 4 taps | 35,897 | +266 ps | `level_i` to the level-term register of lane 1 (the recursion loop +456 ps) | `make syn-thp_pair UNIT_LAYOUT=1` |
+
+From the same flow, `dk_next` with three 8-tap cancellers gave 87,742 cells
+at +536 ps and `dk_thp_pair` with 8 taps 56,194 cells at +292 ps.
 
 The table below lists the units laid out in this release (full build, slack
 in ps, area in um2 of standard cells and macros). `make gl-reset-<unit>`
@@ -282,6 +334,6 @@ of `dk_rxcond` runs from `cfg_i` to the DC loop accumulator. That of
 `dk_slicer` ran from `cfg_i` (MSE target) through the margin subtraction to
 the unregistered `margin_o`, which the current RTL no longer has.
 
-`dk_dfe`, `dk_timing`, `dk_regs` and `dk_super` have a layout size but
-have not been laid out yet. `dk_echo`, `dk_next`, `dk_ffe` and the
-precoder pair of `dk_thp` have no layout size.
+`dk_dfe`, `dk_timing`, `dk_regs`, `dk_super`, `dk_echo`, `dk_next` and
+`dk_thp_pair` have a layout size but have not been laid out yet. `dk_ffe`
+has no layout size.
