@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test coverage mutants formal study-train study-canc synth syn-thp pnr clean
+.PHONY: all lint elab test coverage mutants formal study-train study-canc synth syn-thp pnr gl-top clean
 
 all: lint elab test
 
@@ -109,6 +109,9 @@ pnr-%:
 
 gl-reset-%:
 	bash dv/gl/run.sh $*
+
+gl-top:
+	bash dv/gl/top.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

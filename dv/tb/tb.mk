@@ -11,7 +11,7 @@ TB_BUILD  := $(abspath $(BUILD_DIR))
 # Sources
 # ============================================================================
 
-TB_FLIST := $(TB_ROOT)/rtl/dk_dsp.f
+TB_FLIST ?= $(TB_ROOT)/rtl/dk_dsp.f
 ifneq ($(wildcard $(TB_FLIST)),)
 TB_RTL_ARGS := -f $(TB_FLIST)
 TB_RTL_SRCS := $(addprefix $(TB_ROOT)/,$(shell grep -E '^[^-+/#]' $(TB_FLIST)))
