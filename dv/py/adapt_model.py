@@ -21,7 +21,7 @@ import ref_model
 # ============================================================================
 
 QUIET, TRAIN, DATA = 1, 2, 3
-OFF_PHASE, HOLD, QSET, QCAN, TSET, TADP, DTRK = range(7)
+OFF_PHASE, HOLD, QSET, QCAN, TSET, TADP, DTRK, TDFE = range(8)
 BLOCKS      = 8
 DFE_TAPS    = 48
 PAM2_CODE   = 288
@@ -53,6 +53,15 @@ class Settings:
     ffe_init:     int = 0x4000
     export_mse:   int = 0x400
     export_dwell: int = 0x100
+    ffe_hold:     int = 0        # strobes of TDFE
+    train_limit:  int = 0        # TDFE and TADP without an export, units of 256 strobes, 0 for none
+    gain_en:      bool = False
+    main_en:      bool = False
+    b1_en:        bool = False
+    restart_limit: int = 0
+    gain_min:     int = 864
+    gain_max:     int = 1440
+    b1_window:    int = 0x800
 
     def words(self):
         return {
@@ -63,15 +72,27 @@ class Settings:
             "FFE_INIT":     self.ffe_init & 0xFFFFF,
             "EXPORT_MSE":   self.export_mse,
             "EXPORT_DWELL": self.export_dwell,
+            "SCHED_TRAIN":  self.ffe_hold | self.train_limit << 16,
+            "GUARD_GAIN":   self.gain_min | self.gain_max << 16,
+            "GUARD_CTRL":   (int(self.gain_en) | int(self.main_en) << 1 | int(self.b1_en) << 2
+                             | self.restart_limit << 8 | self.b1_window << 16),
         }
 
 
-RESET_SETTINGS = Settings()
+# register values before the training redesign, kept for the canceller study
+CANC_STUDY = Settings()
 
-# proposed register values, evaluated on every case of the reference file
+# proposed register values of the training study, FFE_HOLD and the guard off
 PROPOSED = Settings(canc_q=6, canc_t=12, canc_d=13, ffe_start=8, ffe_floor=11, dfe_shift=5,
                     holdoff=64, anneal=4096, q_settle=256, t_settle=256, ffe_init=0x4000,
                     export_mse=0xC00, export_dwell=0x800)
+
+# reset values of the registers
+RESET_SETTINGS = Settings(canc_q=6, canc_t=12, canc_d=13, ffe_start=8, ffe_floor=11, dfe_shift=5,
+                          holdoff=64, anneal=4096, q_settle=256, t_settle=256, ffe_init=0x4000,
+                          export_mse=0xC00, export_dwell=0x4000, ffe_hold=8192, train_limit=0x100,
+                          gain_en=True, main_en=True, b1_en=True, restart_limit=3,
+                          gain_min=864, gain_max=1440, b1_window=0x800)
 
 
 @dataclass
@@ -92,8 +113,9 @@ class Options:
     trace_every:      int = 0                # vectors between trace points, 0 for none
     preset_canceller: bool = False           # start from the case's fixed canceller words
     preset_equalizer: bool = False           # case FFE from the start, case precoder in DATA
+    preset:           tuple = None           # (W[4][24], Bd[4][48]) loaded at the end of TSET, PRESET_EN
+    ffe_pc:           bool = False           # FFE_PC, Q^T Q with a = 0.75, order 2, in TRAIN
     # training candidates, off by default
-    ffe_hold:         int = 0                # TADP vectors with the FFE held, DFE adapting
     precond:          float = 0.0            # a of the FFE gradient preconditioner Q = (1 - a z^-1)^order
     precond_order:    int = 0
     ffe_preset:       object = None          # callable (TSET level per pair) -> FFE filter taps per pair
@@ -104,6 +126,8 @@ class Options:
     guard:            bool = False           # collect the export guard quantities
     echo_push:        tuple = None           # (tap, delta in stored LSB) added to echo taps at DATA entry
     reference:        int = -1               # TRAIN decisions from the partner symbol this many symbols back
+    snr_window:       int = SNR_WINDOW        # symbols per pair at the end of DATA for the SNR
+    error_skip:       int = 2000             # DATA vectors before the symbol errors are counted
 
 
 @dataclass
@@ -123,6 +147,11 @@ class Result:
     tset_level:   np.ndarray = None
     symbol_errors: np.ndarray = None
     echo_start:   np.ndarray = None
+    restarts:     int = 0
+    guard_fails:  int = 0
+    retrain:      bool = False
+    rejected:     list = field(default_factory=list)
+    data_power:   np.ndarray = None
 
 
 # ============================================================================
@@ -154,39 +183,63 @@ class Schedule:
     A phase applies from the cycle after the strobe that enters it, and a
     unit reads it when it writes an update, about 20 clocks after the ADC
     strobe, so vector w sees the phase entered by the strobe of w + lag.
+    A restart at strobe w puts TSET back with T = 0 and reruns the rest.
     """
 
     def __init__(self, settings, modes, lag):
         self.s = settings
+        self.modes = modes
+        self.lag = lag
         count = len(modes)
-        after = np.zeros(count, dtype=np.int64)
-        starts = np.full(count, -1, dtype=np.int64)
+        self.after = np.zeros(count, dtype=np.int64)
+        self.starts = np.full(count, -1, dtype=np.int64)
+        self.adapt_from = np.full(count, -1, dtype=np.int64)
         self.enter_tset = np.zeros(count, dtype=bool)
-        phase, timer, previous, start = OFF_PHASE, 0, 0, -1
-        for w in range(count):
-            mode = modes[w]
+        self.leave_tset = np.zeros(count, dtype=bool)
+        self.run(0, OFF_PHASE, 0, 0, -1, -1)
+
+    def run(self, first, phase, timer, previous, start, adapt):
+        bounds = {HOLD: self.s.holdoff, QSET: self.s.q_settle, TSET: self.s.t_settle, TDFE: self.s.ffe_hold}
+        self.leave_tset[first:] = False
+        for w in range(first, len(self.modes)):
+            mode = self.modes[w]
             if mode != previous:
-                phase, timer = (OFF_PHASE if mode == 0 else HOLD), 0
-            elif phase in (HOLD, QSET, TSET):
-                bound = {HOLD: self.s.holdoff, QSET: self.s.q_settle, TSET: self.s.t_settle}[phase]
-                if timer + 1 >= max(1, bound):
+                phase, timer, start, adapt = (OFF_PHASE if mode == 0 else HOLD), 0, -1, -1
+            elif phase in bounds:
+                if timer + 1 >= max(1, bounds[phase]):
                     timer = 0
                     if phase == HOLD:
                         phase = {QUIET: QSET, TRAIN: TSET, DATA: DTRK}[mode]
                         self.enter_tset[w] = phase == TSET
                     elif phase == QSET:
                         phase = QCAN
+                    elif phase == TSET and self.s.ffe_hold:
+                        phase = TDFE
+                        adapt = w
+                        self.leave_tset[w] = True
                     else:
+                        adapt = w if phase == TSET else adapt
+                        self.leave_tset[w] = phase == TSET
                         phase = TADP
                         start = w
                 else:
                     timer += 1
-            after[w] = phase
-            starts[w] = start
+            self.after[w] = phase
+            self.starts[w] = start
+            self.adapt_from[w] = adapt
             previous = mode
-        index = np.minimum(np.arange(count) + lag, count - 1)
-        self.phase = after[index]
-        self.tadp_start = starts[index] - lag
+        index = np.minimum(np.arange(len(self.modes)) + self.lag, len(self.modes) - 1)
+        self.phase = self.after[index]
+        self.tadp_start = self.starts[index] - self.lag
+
+    def restart(self, w):
+        """The strobe of vector w enters TSET again."""
+        self.enter_tset[w:] = False
+        self.enter_tset[w] = True
+        self.after[w] = TSET
+        self.starts[w] = -1
+        self.adapt_from[w] = -1
+        self.run(w + 1, TSET, 0, self.modes[w], -1, -1)
 
     def anneal(self, w, floor=-1):
         """FFE shift A of vector w in TADP, FFE_START from the strobe that enters it."""
@@ -287,6 +340,10 @@ def simulate(case, rate, settings, plan, opts):
     tset_sum = np.zeros(cm.PAIRS)
     tset_count = 0
     preset_done = False
+    precond = (0.75, 2) if opts.ffe_pc else (opts.precond, opts.precond_order)
+    train_first = plan.quiet * lanes
+    if opts.preset is not None:
+        b1_preset = np.floor(np.asarray(opts.preset[1], dtype=float)[:, 0] / 256.0)
     sign = np.zeros((cm.PAIRS, count + DFE_TAPS))         # s, with 48 leading zeros
     mse = np.zeros(cm.PAIRS)
     dwell = 0
@@ -298,7 +355,7 @@ def simulate(case, rate, settings, plan, opts):
     decay = 1.0 - 2.0 ** -MSE_SHIFT
 
     # update delays in vectors, from the write cycle to the first vector that reads it
-    delay_ffe = -(-15 // period)
+    delay_ffe = -(-19 // period)
     delay_dfe = -(-4 // period)
     delay_quiet = -(-11 // period)
     delay_adjoint = -(-27 // period)
@@ -320,7 +377,8 @@ def simulate(case, rate, settings, plan, opts):
         hi_w = min(vectors, w + block_vectors)
         # one mode and phase per block
         for cut in range(w + 1, hi_w):
-            if modes[cut] != modes[w] or sched.phase[cut] != sched.phase[w] or sched.enter_tset[cut - 1]:
+            if modes[cut] != modes[w] or sched.phase[cut] != sched.phase[w] or sched.enter_tset[cut - 1] \
+                    or sched.leave_tset[cut - 1]:
                 hi_w = cut
                 break
         lo, hi = w * lanes, hi_w * lanes
@@ -358,7 +416,7 @@ def simulate(case, rate, settings, plan, opts):
         if phase == TSET:
             tset_sum += np.abs(c_block).sum(axis=1)
             tset_count += hi - lo
-        if phase == TADP and opts.ffe_preset is not None and not preset_done:
+        if phase in (TDFE, TADP) and opts.ffe_preset is not None and not preset_done:
             result.tset_level = tset_sum / max(1, tset_count)
             w_ffe[:] = np.asarray(opts.ffe_preset(result.tset_level), dtype=float) * 256.0
             pending = [item for item in pending if item[1] is not w_ffe]
@@ -405,20 +463,20 @@ def simulate(case, rate, settings, plan, opts):
 
         # FFE update
         ffe_shift = None
-        held = phase == TADP and w - sched.tadp_start[w] < opts.ffe_hold
-        if phase == TADP and not held:
-            ffe_shift = sched.anneal(w - opts.ffe_hold, train_floor)
+        if phase == TADP:
+            ffe_shift = sched.anneal(w, train_floor)
         elif phase == DTRK:
             ffe_shift = settings.ffe_floor
         if ffe_shift is not None:
             count_v = hi_w - w
             grad = np.einsum("pvl,pvlk->pvk", e.reshape(cm.PAIRS, count_v, lanes),
                              c_win.reshape(cm.PAIRS, count_v, lanes, cm.FFE_TAPS))
-            # preconditioner Q^T Q on the gradient, truncated to the 24 taps
-            for _ in range(opts.precond_order):
-                grad[:, :, :-1] -= opts.precond * grad[:, :, 1:].copy()
-            for _ in range(opts.precond_order):
-                grad[:, :, 1:] -= opts.precond * grad[:, :, :-1].copy()
+            # preconditioner Q^T Q on the TRAIN gradient, truncated to the 24 taps
+            if mode == TRAIN:
+                for _ in range(precond[1]):
+                    grad[:, :, :-1] -= precond[0] * grad[:, :, 1:].copy()
+                for _ in range(precond[1]):
+                    grad[:, :, 1:] -= precond[0] * grad[:, :, :-1].copy()
             step = rnd(grad, ffe_shift)
             if mode == TRAIN:
                 step[:, :, opts.ffe_last + 1:] = 0.0
@@ -429,14 +487,14 @@ def simulate(case, rate, settings, plan, opts):
             post(hi_w + delay_ffe, w_ffe, -step.sum(axis=1))
 
         # DFE update until the export
-        if phase == TADP and export_vector < 0:
+        if phase in (TDFE, TADP) and export_vector < 0:
             s_win = sliding_window_view(sign[:, lo:hi + DFE_TAPS - 1], DFE_TAPS, axis=1)[:, :, ::-1]
             count_v = hi_w - w
             grad = np.einsum("pvl,pvlk->pvk", e.reshape(cm.PAIRS, count_v, lanes),
                              s_win.reshape(cm.PAIRS, count_v, lanes, DFE_TAPS))
             dfe_shift = settings.dfe_shift
             if opts.dfe_floor >= 0:
-                steps = sched.anneal(max(sched.tadp_start[w], w - opts.ffe_hold), train_floor) - settings.ffe_start
+                steps = sched.anneal(w, train_floor) - settings.ffe_start if phase == TADP else 0
                 dfe_shift = min(opts.dfe_floor, settings.dfe_shift + max(0, steps))
             post(hi_w + delay_dfe, w_dfe, rnd(64.0 * grad, dfe_shift).sum(axis=1))
 
@@ -444,7 +502,7 @@ def simulate(case, rate, settings, plan, opts):
         source = None
         if phase == QCAN:
             source = (w, hi_w, c_block, settings.canc_q)
-        elif phase in (TADP, DTRK):
+        elif phase in (TDFE, TADP, DTRK):
             ready = hi_w - adj_vectors
             first = max(adjoint_next, 0)
             if ready > first:
@@ -454,10 +512,10 @@ def simulate(case, rate, settings, plan, opts):
                 ef = np.clip(rnd(np.einsum("plk,pk->pl", e_win, np.floor(fa)), 8), -32768.0, 32767.0)
                 valid = np.repeat(modes[first:ready] >= TRAIN, lanes)
                 ef = ef * valid
-                shift = settings.canc_t if phase == TADP else settings.canc_d
+                shift = settings.canc_d if phase == DTRK else settings.canc_t
                 source = (first, ready, ef, shift)
                 adjoint_next = ready
-        if phase not in (TADP, DTRK):
+        if phase not in (TDFE, TADP, DTRK):
             adjoint_next = hi_w
 
         if source is not None:
@@ -484,30 +542,57 @@ def simulate(case, rate, settings, plan, opts):
             post(landing, w_next, (rnd(g_n, shift) * mask_n[None, None]).sum(axis=2))
 
         # initialization at the strobe that enters TSET
-        if sched.enter_tset[hi_w - 1]:
+        # initialization, cursor-only when TSET is entered or the preset when it ends
+        if sched.enter_tset[hi_w - 1] and opts.preset is None:
             w_ffe[:] = 0.0
             w_ffe[:, cm.FFE_CURSOR] = settings.ffe_init * 256.0
             w_dfe[:] = 0.0
             pending = [item for item in pending if item[1] is not w_ffe and item[1] is not w_dfe]
             if opts.preset_equalizer:
                 w_ffe[:] = np.array([case.ffe_taps(p) for p in range(cm.PAIRS)]) * 256.0
+        if sched.leave_tset[hi_w - 1] and opts.preset is not None:
+            w_ffe[:] = np.asarray(opts.preset[0], dtype=float)
+            w_dfe[:] = np.asarray(opts.preset[1], dtype=float)
+            pending = [item for item in pending if item[1] is not w_ffe and item[1] is not w_dfe]
 
-        # export trigger, checked per block
-        if phase == TADP and export_vector < 0 and not held \
-                and sched.anneal(w - opts.ffe_hold, train_floor) == train_floor:
+        # export trigger and guard, checked per block
+        restart = False
+        if phase == TADP and export_vector < 0 and not result.retrain \
+                and sched.anneal(w, train_floor) == train_floor:
             if np.all(np.floor(mse / 256.0) < settings.export_mse):
                 dwell += hi_w - w
                 if dwell >= settings.export_dwell:
-                    export_vector = hi_w
-                    export_taps = np.floor(w_dfe / 256.0).astype(np.int64)
-                    over = np.abs(export_taps[:, 0]) > 16383
-                    limited = int(np.sum(over))
-                    export_taps[:, 0] = np.clip(export_taps[:, 0], -16383, 16383)
+                    passed, measures = export_guard(settings, opts, ffe_out, sign, train_first, hi,
+                                                    w_ffe, w_dfe, b1_preset if opts.preset is not None else None)
+                    if passed:
+                        export_vector = hi_w
+                        export_taps = np.floor(w_dfe / 256.0).astype(np.int64)
+                        over = np.abs(export_taps[:, 0]) > 16383
+                        limited = int(np.sum(over))
+                        export_taps[:, 0] = np.clip(export_taps[:, 0], -16383, 16383)
+                    else:
+                        result.guard_fails += 1
+                        result.rejected.append((hi_w - plan.quiet, measures))
+                        restart = True
                     if opts.guard:
                         result.guard = guard_quantities(ffe_out, sign, lo, hi, settings.export_dwell * lanes,
                                                         w_ffe, w_dfe)
             else:
                 dwell = 0
+        else:
+            dwell = 0
+
+        # TRAIN_LIMIT on TDFE and TADP without an export
+        start = sched.adapt_from[hi_w - 1]
+        if settings.train_limit and mode == TRAIN and export_vector < 0 and start >= 0 \
+                and not result.retrain and hi_w - start >= settings.train_limit * 256:
+            restart = True
+        if restart and hi_w < vectors and modes[hi_w] == TRAIN:
+            if result.restarts + 1 > settings.restart_limit:
+                result.retrain = True
+            else:
+                result.restarts += 1
+                sched.restart(hi_w)
 
         if mode == TRAIN:
             result.mse_train = mse / 256.0 / 16384.0
@@ -519,10 +604,13 @@ def simulate(case, rate, settings, plan, opts):
                                  10.0 * np.log10(np.maximum(resid, 1e-12))))
         w = hi_w
 
-    # steady-state slicer SNR over the end of DATA
-    span = slice(count - min(SNR_WINDOW, count - data_start), count)
+    # steady-state slicer SNR over the end of DATA, and the error power per 1,024 DATA symbols
+    span = slice(count - min(opts.snr_window, count - data_start), count)
     power = np.mean((err[:, span] / 128.0) ** 2, axis=1)
     result.snr = 10.0 * np.log10(85.0 / power)
+    chunks = (count - data_start) // 1024
+    tail = (err[:, data_start:data_start + chunks * 1024] / 128.0) ** 2
+    result.data_power = tail.reshape(cm.PAIRS, chunks, 1024).mean(axis=2)
 
     # echo and NEXT residual with the final coefficients
     lo = count - min(SNR_WINDOW, count - data_start)
@@ -532,7 +620,7 @@ def simulate(case, rate, settings, plan, opts):
     residual = near[:, lo:count] - replica
     result.residual = 10.0 * np.log10(np.mean(echo_adc[:, lo:count] ** 2, axis=1)
                                       / np.mean(residual ** 2, axis=1))
-    result.symbol_errors = symbol_errors(soft, partner_index, data_start, count, lanes)
+    result.symbol_errors = symbol_errors(soft, partner_index, data_start + opts.error_skip * lanes, count)
     result.export_vector = export_vector
     result.limited = limited
     result.ffe = w_ffe.copy()
@@ -544,6 +632,29 @@ def simulate(case, rate, settings, plan, opts):
 # ============================================================================
 # Export guard quantities and symbol errors
 # ============================================================================
+
+def export_guard(settings, opts, ffe_out, sign, train_first, now, w_ffe, w_dfe, b1_preset):
+    """Rules of the export guard for every pair, judged with the trigger."""
+    blocks = (now - train_first) // 1024
+    gain = np.zeros(cm.PAIRS)
+    if blocks > 0:
+        first = train_first + (blocks - 1) * 1024
+        yu = np.floor(ffe_out[:, first:first + 1024] + 0.5)
+        gain = np.floor(np.sum(yu * sign[:, first + DFE_TAPS:first + DFE_TAPS + 1024], axis=1) / 1024.0)
+    filt = np.abs(np.floor(w_ffe / 256.0))
+    main = filt[:, cm.FFE_CURSOR] >= filt.max(axis=1)
+    b1 = np.floor(w_dfe[:, 0] / 256.0)
+    passed = True
+    if settings.gain_en:
+        passed &= bool(np.all((gain >= settings.gain_min) & (gain <= settings.gain_max)))
+    if settings.main_en:
+        passed &= bool(np.all(main))
+    if settings.b1_en and b1_preset is not None:
+        passed &= bool(np.all(np.abs(b1 - b1_preset) <= settings.b1_window))
+    measures = {"gain": gain, "main": np.argmax(filt, axis=1), "b1": b1,
+                "b1_preset": b1_preset}
+    return passed, measures
+
 
 def guard_quantities(ffe_out, sign, lo, hi, span, w_ffe, w_dfe):
     """FFE output against the PAM2 decisions over the dwell before the export."""
@@ -565,9 +676,8 @@ def guard_quantities(ffe_out, sign, lo, hi, span, w_ffe, w_dfe):
             "peak": np.argmax(np.abs(taps), axis=1), "fsum": np.abs(taps).sum(axis=1)}
 
 
-def symbol_errors(soft, index, data_start, count, lanes):
-    """DATA decisions against the partner levels, best alignment, first 2,000 vectors skipped."""
-    first = data_start + 2000 * lanes
+def symbol_errors(soft, index, first, count):
+    """DATA decisions from symbol first on against the partner levels, best alignment."""
     if first + 64 >= count:
         return None
     decision = np.clip(2.0 * np.floor(soft[:, first:count] / 256.0) + 1.0, -15.0, 15.0)
@@ -588,51 +698,124 @@ def symbol_errors(soft, index, data_start, count, lanes):
 
 HEADER = "# generated by dv/py/adapt_model.py, do not edit"
 BUILD_RATES = ((False, "10g"), (False, "5g"), (False, "2g5"), (True, "5g"), (True, "2g5"))
-
-
+LENGTHS = (30, 55, 100)
 PHASES = tuple(range(-64, 65, 16))
+LONG_SEEDS = (1, 2, 3, 4, 5)
+LONG_DATA = 4                      # DATA of the long runs, times the plan, as the long tests run it
+SETTING_WORDS = ("CANC_STEP", "FFE_STEP", "SCHED_HOLD", "SCHED_SETTLE", "FFE_INIT", "EXPORT_MSE",
+                 "EXPORT_DWELL", "SCHED_TRAIN", "GUARD_GAIN", "GUARD_CTRL")
+
+# vectors of QUIET, TRAIN and DATA per build and rate, and the DATA vectors
+# before the SNR window, in which the DATA tracking settles
+PLANS = {
+    (False, "10g"): Plan(30000, 120000, 20480),
+    (False, "5g"):  Plan(30000, 45000, 20480),
+    (False, "2g5"): Plan(30000, 45000, 20480),
+    (True, "5g"):   Plan(60000, 45000, 40960),
+    (True, "2g5"):  Plan(60000, 45000, 40960),
+}
+DATA_SETTLE = {False: 4096, True: 8192}
+
+
+def case_plan(ap, rate, length):
+    return PLANS[(ap, rate)]
 
 
 def reference_job(job):
-    length, rate, ap, noisy, case_dir, settings, plan, phase, _ = job
+    _, length, rate, ap, noisy, case_dir, settings, plan, phase, seed = job
+    import preset_gen
     case = cm.read_case(os.path.join(case_dir, f"ch_{length}m_{rate}.txt"))
-    res = simulate(case, rate, settings, plan, Options(ap_build=ap, noise=noisy, seed=length + 7,
-                                                       phase=(phase,) * cm.PAIRS))
+    name = preset_gen.preset_name(length, rate, "ap" if ap else "full")
+    pc, ffe, dfe = preset_gen.read_presets(os.path.join(case_dir, "presets.txt"))[name]
+    lanes = 1 if ap else 2
+    res = simulate(case, rate, settings, plan,
+                   Options(ap_build=ap, noise=noisy, seed=seed, phase=(phase,) * cm.PAIRS,
+                           preset=(ffe, dfe), ffe_pc=bool(pc), error_skip=DATA_SETTLE[ap],
+                           snr_window=(plan.data - DATA_SETTLE[ap]) * lanes))
     return job, res
 
 
-def build_plan(plan, ap):
-    # the same number of symbols in both builds
-    scale = 2 if ap else 1
-    return Plan(plan.quiet * scale, plan.train * scale, plan.data * scale)
+def case_key(length, rate, ap, noisy):
+    return f"{length} {rate} {'ap' if ap else 'full'} {'noisy' if noisy else 'clean'}"
 
 
-def write_reference(path, case_dir, settings, plan, jobs_max):
-    from concurrent.futures import ProcessPoolExecutor
-    jobs = [(length, rate, ap, noisy, case_dir, settings, build_plan(plan, ap), 0, False)
-            for ap, rate in BUILD_RATES for length in (30, 55, 100) for noisy in (False, True)]
-    jobs += [(30, "10g", False, False, case_dir, settings, plan, phase, True) for phase in PHASES]
+def settings_lines(settings):
     words = settings.words()
+    return ["# settings: " + " ".join(SETTING_WORDS),
+            "settings " + " ".join(f"0x{words[k]:08X}" for k in SETTING_WORDS)]
+
+
+def export_train(res, plan):
+    return res.export_vector - plan.quiet if res.exported else -1
+
+
+def write_reference(path, case_dir, settings, jobs_max):
+    from concurrent.futures import ProcessPoolExecutor
+    jobs = [("ref", length, rate, ap, noisy, case_dir, settings, case_plan(ap, rate, length), 0, 1)
+            for ap, rate in BUILD_RATES for length in LENGTHS for noisy in (False, True)]
+    phase_plan = case_plan(False, "10g", 30)
+    jobs += [("phase", 30, "10g", False, False, case_dir, settings, phase_plan, phase, 1) for phase in PHASES]
     lines = [HEADER,
-             "# settings: CANC_STEP FFE_STEP SCHED_HOLD SCHED_SETTLE FFE_INIT EXPORT_MSE EXPORT_DWELL",
-             "settings " + " ".join(f"0x{words[k]:08X}" for k in
-                                    ("CANC_STEP", "FFE_STEP", "SCHED_HOLD", "SCHED_SETTLE",
-                                     "FFE_INIT", "EXPORT_MSE", "EXPORT_DWELL")),
-             "# ref: length rate build noise quiet train data snr[4] residual[4] export_vector",
+             "# Registers at their reset values with PRESET_EN set, presets from presets.txt,",
+             "# FFE_PC set where the preset says pc 1, data seed 1. snr is the slicer SNR and",
+             "# errors the symbol errors of the four pairs over the last window DATA vectors,",
+             "# export_vector the TRAIN vectors to the export, restarts those of the schedule.",
+             *settings_lines(settings),
+             "# ref: length rate build noise quiet train data snr[4] residual[4] export_vector errors restarts window",
              "# phase: sampling phase code, snr[4] of the 30 m 10G full noise-free case"]
     with ProcessPoolExecutor(jobs_max) as pool:
         for job, res in pool.map(reference_job, jobs):
-            length, rate, ap, noisy = job[:4]
-            if job[-1]:
-                lines.append(f"phase {job[-2]} " + " ".join(f"{v:.2f}" for v in res.snr))
-                print(lines[-1], flush=True)
-                continue
-            used = job[6]
-            lines.append(f"ref {length} {rate} {'ap' if ap else 'full'} {'noisy' if noisy else 'clean'} "
-                         f"{used.quiet} {used.train} {used.data} "
-                         + " ".join(f"{v:.2f}" for v in res.snr) + " "
-                         + " ".join(f"{v:.1f}" for v in res.residual) + f" {res.export_vector}")
+            kind, length, rate, ap, noisy = job[:5]
+            used = job[7]
+            if kind == "phase":
+                lines.append(f"phase {job[8]} " + " ".join(f"{v:.2f}" for v in res.snr))
+            else:
+                lines.append(f"ref {case_key(length, rate, ap, noisy)} {used.quiet} {used.train} {used.data} "
+                             + " ".join(f"{v:.2f}" for v in res.snr) + " "
+                             + " ".join(f"{v:.1f}" for v in res.residual)
+                             + f" {export_train(res, used)} {int(res.symbol_errors.sum())} {res.restarts}"
+                             + f" {used.data - DATA_SETTLE[ap]}")
             print(lines[-1], flush=True)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def write_long(path, case_dir, settings, jobs_max):
+    from concurrent.futures import ProcessPoolExecutor
+    jobs = []
+    for ap, rate in BUILD_RATES:
+        for length in LENGTHS:
+            plan = case_plan(ap, rate, length)
+            plan = Plan(plan.quiet, plan.train, plan.data * LONG_DATA)
+            for noisy in (False, True):
+                jobs += [("long", length, rate, ap, noisy, case_dir, settings, plan, 0, seed) for seed in LONG_SEEDS]
+    lines = [HEADER,
+             f"# As adapt_ref.txt, with DATA {LONG_DATA} times as long and data seeds "
+             + ", ".join(str(v) for v in LONG_SEEDS) + ". snr_mean and residual_mean are the",
+             "# means over the seeds, snr_worst the lowest seed per pair, errors the most symbol errors",
+             "# of a seed, export_first and export_last the earliest and latest export.",
+             *settings_lines(settings),
+             "# ref: length rate build noise quiet train data snr_mean[4] residual_mean[4] export_first",
+             "#      export_last snr_worst[4] errors restarts window"]
+    runs = {}
+    with ProcessPoolExecutor(jobs_max) as pool:
+        for job, res in pool.map(reference_job, jobs):
+            length, rate, ap, noisy = job[1:5]
+            runs.setdefault((length, rate, ap, noisy), []).append((job, res))
+            print(case_key(length, rate, ap, noisy), "seed", job[9], " ".join(f"{v:.2f}" for v in res.snr),
+                  int(res.symbol_errors.sum()), export_train(res, job[7]), res.restarts, flush=True)
+    for (length, rate, ap, noisy), items in runs.items():
+        used = items[0][0][7]
+        snr = np.array([res.snr for _, res in items])
+        residual = np.array([res.residual for _, res in items])
+        exports = [export_train(res, used) for _, res in items]
+        lines.append(f"ref {case_key(length, rate, ap, noisy)} {used.quiet} {used.train} {used.data} "
+                     + " ".join(f"{v:.2f}" for v in snr.mean(axis=0)) + " "
+                     + " ".join(f"{v:.1f}" for v in residual.mean(axis=0))
+                     + f" {min(exports)} {max(exports)} "
+                     + " ".join(f"{v:.2f}" for v in snr.min(axis=0))
+                     + f" {max(int(res.symbol_errors.sum()) for _, res in items)}"
+                     + f" {max(res.restarts for _, res in items)} {used.data - DATA_SETTLE[ap]}")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -645,6 +828,7 @@ def main():
     parser = argparse.ArgumentParser(description="adaptive receiver on a channel case")
     parser.add_argument("--case", help="one case file to run")
     parser.add_argument("--generate", help="write the reference file of every case here")
+    parser.add_argument("--generate-long", help="write the reference file of the long runs here")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--rate", default=None)
     parser.add_argument("--ap", action="store_true")
@@ -661,9 +845,12 @@ def main():
     settings = RESET_SETTINGS if args.reset_values else PROPOSED
     plan = Plan(args.quiet, args.train, args.data)
     start = time.time()
-    if args.generate:
+    if args.generate or args.generate_long:
         case_dir = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
-        write_reference(args.generate, case_dir, settings, plan, args.jobs)
+        if args.generate:
+            write_reference(args.generate, case_dir, RESET_SETTINGS, min(3, args.jobs))
+        if args.generate_long:
+            write_long(args.generate_long, case_dir, RESET_SETTINGS, min(3, args.jobs))
         print(f"{time.time() - start:.1f} s")
         return
     if not args.case:

@@ -14,6 +14,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import adapt_model as am
 import common as cm
+import preset_gen as pg
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
@@ -180,6 +181,11 @@ def run(job):
     elif extra.get("ffe_preset") == "pair":
         extra["ffe_preset"] = PairPreset(rate, length)
         extra["dfe_preset"] = ModelDfe(extra["ffe_preset"])
+    elif extra.get("preset") in ("file", "late"):
+        name = pg.preset_name(length, rate, "ap" if ap else "full", extra["preset"] == "late")
+        pc, ffe, dfe = pg.read_presets(os.path.join(CASE_DIR, "presets.txt"))[name]
+        extra["preset"] = (ffe, dfe)
+        extra["ffe_pc"] = bool(pc)
     elif extra.get("ffe_preset") == "case":
         extra["ffe_preset"] = CasePreset(case)
         if extra.get("dfe_preset") == "case":
@@ -187,7 +193,7 @@ def run(job):
     opts = am.Options(ap_build=ap, noise=noisy, seed=seed, trace_every=1000, guard=True, **extra)
     res = am.simulate(case, rate, settings, plan, opts)
     tadp = plan.quiet + settings.holdoff + settings.t_settle
-    train = [(t[0], min(t[3])) for t in res.trace if t[1] == am.TRAIN and t[2] == am.TADP]
+    train = [(t[0], min(t[3])) for t in res.trace if t[1] == am.TRAIN and t[2] in (am.TDFE, am.TADP)]
     settle = -1
     if train:
         final = train[-1][1]
@@ -208,6 +214,10 @@ def line(job, res, settle):
     text = (f"{name:12s} {length:3d}m {rate:3s} {'ap  ' if ap else 'full'} {'noisy' if noisy else 'clean'} "
             f"seed {seed} export {export:7d} settle {settle:7d} errors {errors:6d} "
             f"snr {' '.join(f'{v:5.2f}' for v in res.snr)}")
+    text += f" restarts {res.restarts} rejected {res.guard_fails}" + (" retrain" if res.retrain else "")
+    for vector, m in res.rejected:
+        text += (f" [reject {vector} gain {' '.join(f'{v:.0f}' for v in m['gain'])}"
+                 f" main {' '.join(str(v) for v in m['main'])} b1 {' '.join(f'{v:.0f}' for v in m['b1'])}]")
     if res.tset_level is not None:
         text += f" level {' '.join(f'{v:5.0f}' for v in res.tset_level)}"
     if g:
@@ -225,7 +235,7 @@ BASE = am.PROPOSED
 
 
 def candidate(name, **extra):
-    settings = replace(BASE, **extra.pop("settings", {}))
+    settings = replace(extra.pop("base", BASE), **extra.pop("settings", {}))
     return name, settings, extra
 
 
@@ -233,25 +243,27 @@ CANDIDATES = dict(
     (c[0], c) for c in (
         candidate("base"),
         candidate("collapse", settings=dict(ffe_start=5)),
-        candidate("hold", ffe_hold=8192),
-        candidate("hold_anneal", ffe_hold=8192, train_floor=13, dfe_floor=8),
+        candidate("hold", settings=dict(ffe_hold=8192)),
+        candidate("hold_anneal", settings=dict(ffe_hold=8192), train_floor=13, dfe_floor=8),
         candidate("anneal", train_floor=13, dfe_floor=8),
-        candidate("hold_pc", ffe_hold=8192, precond=0.75, precond_order=2, settings=dict(ffe_start=6)),
+        candidate("hold_pc", precond=0.75, precond_order=2, settings=dict(ffe_hold=8192, ffe_start=6)),
         candidate("reference", reference=6),
-        candidate("table_hold", ffe_hold=8192, ffe_preset="table", dfe_preset="table"),
+        candidate("table_hold", settings=dict(ffe_hold=8192), ffe_preset="table", dfe_preset="table"),
         candidate("table_ref", reference=6, ffe_preset="table", dfe_preset="table"),
-        candidate("model90_hold", ffe_hold=8192, ffe_preset="model90"),
-        candidate("model_hold", ffe_hold=8192, ffe_preset="model"),
-        candidate("case_hold", ffe_hold=8192, ffe_preset="case", dfe_preset="case"),
-        candidate("model_strict", ffe_hold=8192, ffe_preset="model", settings=dict(export_mse=0x300)),
-        candidate("model_anneal", ffe_hold=8192, ffe_preset="model", train_floor=13, dfe_floor=8,
-                  settings=dict(export_mse=0x300)),
+        candidate("model90_hold", settings=dict(ffe_hold=8192), ffe_preset="model90"),
+        candidate("model_hold", settings=dict(ffe_hold=8192), ffe_preset="model"),
+        candidate("case_hold", settings=dict(ffe_hold=8192), ffe_preset="case", dfe_preset="case"),
+        candidate("model_strict", ffe_preset="model", settings=dict(ffe_hold=8192, export_mse=0x300)),
+        candidate("model_anneal", ffe_preset="model", train_floor=13, dfe_floor=8,
+                  settings=dict(ffe_hold=8192, export_mse=0x300)),
         candidate("late", reference=7),
-        candidate("pair_hold", ffe_hold=8192, ffe_preset="pair"),
-        candidate("pair_pc", ffe_hold=8192, ffe_preset="pair", precond=0.75, precond_order=2),
-        candidate("model_pc", ffe_hold=8192, ffe_preset="model", precond=0.75, precond_order=2),
-        candidate("model_pc_dwell", ffe_hold=8192, ffe_preset="model", precond=0.75, precond_order=2,
-                  settings=dict(export_dwell=0x4000)),
+        candidate("pair_hold", settings=dict(ffe_hold=8192), ffe_preset="pair"),
+        candidate("pair_pc", settings=dict(ffe_hold=8192), ffe_preset="pair", precond=0.75, precond_order=2),
+        candidate("model_pc", settings=dict(ffe_hold=8192), ffe_preset="model", precond=0.75, precond_order=2),
+        candidate("model_pc_dwell", ffe_preset="model", precond=0.75, precond_order=2,
+                  settings=dict(ffe_hold=8192, export_dwell=0x4000)),
+        candidate("scheme", preset="file", base=am.RESET_SETTINGS),
+        candidate("scheme_late", preset="late", base=am.RESET_SETTINGS),
     ))
 
 
@@ -266,7 +278,7 @@ def push(job):
     tap = int(np.argmax(np.abs(case.echo_taps(0, 256))))
     ref = int(case.coef[tap])
     delta = ref // fraction
-    res = am.simulate(case, rate, am.RESET_SETTINGS, am.Plan(0, 0, strobes),
+    res = am.simulate(case, rate, am.CANC_STUDY, am.Plan(0, 0, strobes),
                       am.Options(seed=seed, preset_canceller=True, preset_equalizer=True,
                                  echo_push=(tap, -delta), regressor_shift=shift))
     moved = res.echo[:, tap] - res.echo_start
@@ -334,6 +346,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--push", action="store_true", help="canceller tracking in DATA instead")
     parser.add_argument("--spread", action="store_true", help="FFE regressor spread instead")
+    parser.add_argument("--set", nargs="+", default=[], metavar="FIELD=VALUE",
+                        help="register fields of the candidates, for example export_dwell=0x4000")
     args = parser.parse_args()
 
     if args.spread:
@@ -357,6 +371,8 @@ def main():
     jobs = []
     for name in args.cand:
         _, settings, extra = CANDIDATES[name]
+        settings = replace(settings, **{key: int(value, 0) for key, value in
+                                        (item.split("=") for item in args.set)})
         for chan in args.chan:
             length, rate, build = chan.split(":")
             ap = build == "ap"
