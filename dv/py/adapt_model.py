@@ -705,8 +705,8 @@ LONG_DATA = 4                      # DATA of the long runs, times the plan, as t
 SETTING_WORDS = ("CANC_STEP", "FFE_STEP", "SCHED_HOLD", "SCHED_SETTLE", "FFE_INIT", "EXPORT_MSE",
                  "EXPORT_DWELL", "SCHED_TRAIN", "GUARD_GAIN", "GUARD_CTRL")
 
-# vectors of QUIET, TRAIN and DATA per build and rate, and the DATA vectors
-# before the SNR window, in which the DATA tracking settles
+# vectors of QUIET, TRAIN and DATA per build and rate; the DATA tracking
+# settles within the DATA vectors before the SNR window
 PLANS = {
     (False, "10g"): Plan(30000, 120000, 20480),
     (False, "5g"):  Plan(30000, 45000, 20480),
@@ -714,11 +714,16 @@ PLANS = {
     (True, "5g"):   Plan(60000, 45000, 40960),
     (True, "2g5"):  Plan(60000, 45000, 40960),
 }
-DATA_SETTLE = {False: 4096, True: 8192}
+WINDOW_SYMBOLS = 32768
 
 
 def case_plan(ap, rate, length):
     return PLANS[(ap, rate)]
+
+
+def window_vectors(plan, ap):
+    """DATA vectors of the SNR window at the end of DATA, at least a quarter of DATA."""
+    return max(plan.data // 4, WINDOW_SYMBOLS // (1 if ap else 2))
 
 
 def reference_job(job):
@@ -730,8 +735,8 @@ def reference_job(job):
     lanes = 1 if ap else 2
     res = simulate(case, rate, settings, plan,
                    Options(ap_build=ap, noise=noisy, seed=seed, phase=(phase,) * cm.PAIRS,
-                           preset=(ffe, dfe), ffe_pc=bool(pc), error_skip=DATA_SETTLE[ap],
-                           snr_window=(plan.data - DATA_SETTLE[ap]) * lanes))
+                           preset=(ffe, dfe), ffe_pc=bool(pc), error_skip=plan.data - window_vectors(plan, ap),
+                           snr_window=window_vectors(plan, ap) * lanes))
     return job, res
 
 
@@ -774,50 +779,55 @@ def write_reference(path, case_dir, settings, jobs_max):
                              + " ".join(f"{v:.2f}" for v in res.snr) + " "
                              + " ".join(f"{v:.1f}" for v in res.residual)
                              + f" {export_train(res, used)} {int(res.symbol_errors.sum())} {res.restarts}"
-                             + f" {used.data - DATA_SETTLE[ap]}")
+                             + f" {window_vectors(used, ap)}")
             print(lines[-1], flush=True)
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
 
 def write_long(path, case_dir, settings, jobs_max):
+    """Noise-free cases over the long seeds, the file rewritten as each case completes."""
     from concurrent.futures import ProcessPoolExecutor
+    order = sorted(((length, rate, ap) for ap, rate in BUILD_RATES for length in LENGTHS),
+                   key=lambda item: -item[0])
     jobs = []
-    for ap, rate in BUILD_RATES:
-        for length in LENGTHS:
-            plan = case_plan(ap, rate, length)
-            plan = Plan(plan.quiet, plan.train, plan.data * LONG_DATA)
-            for noisy in (False, True):
-                jobs += [("long", length, rate, ap, noisy, case_dir, settings, plan, 0, seed) for seed in LONG_SEEDS]
-    lines = [HEADER,
-             f"# As adapt_ref.txt, with DATA {LONG_DATA} times as long and data seeds "
-             + ", ".join(str(v) for v in LONG_SEEDS) + ". snr_mean and residual_mean are the",
-             "# means over the seeds, snr_worst the lowest seed per pair, errors the most symbol errors",
-             "# of a seed, export_first and export_last the earliest and latest export.",
-             *settings_lines(settings),
-             "# ref: length rate build noise quiet train data snr_mean[4] residual_mean[4] export_first",
-             "#      export_last snr_worst[4] errors restarts window"]
+    for length, rate, ap in order:
+        plan = case_plan(ap, rate, length)
+        plan = Plan(plan.quiet, plan.train, plan.data * LONG_DATA)
+        jobs += [("long", length, rate, ap, False, case_dir, settings, plan, 0, seed) for seed in LONG_SEEDS]
+    header = [HEADER,
+              f"# As adapt_ref.txt for the noise-free cases, with DATA {LONG_DATA} times as long and data",
+              "# seeds " + ", ".join(str(v) for v in LONG_SEEDS) + ". snr_mean and residual_mean are the means"
+              " over the seeds, snr_worst",
+              "# the lowest seed per pair, errors the most symbol errors of a seed, export_first and",
+              "# export_last the earliest and latest export.",
+              *settings_lines(settings),
+              "# ref: length rate build noise quiet train data snr_mean[4] residual_mean[4] export_first",
+              "#      export_last snr_worst[4] errors restarts window"]
+    lines = []
     runs = {}
     with ProcessPoolExecutor(jobs_max) as pool:
         for job, res in pool.map(reference_job, jobs):
             length, rate, ap, noisy = job[1:5]
-            runs.setdefault((length, rate, ap, noisy), []).append((job, res))
+            items = runs.setdefault((length, rate, ap, noisy), [])
+            items.append((job, res))
             print(case_key(length, rate, ap, noisy), "seed", job[9], " ".join(f"{v:.2f}" for v in res.snr),
                   int(res.symbol_errors.sum()), export_train(res, job[7]), res.restarts, flush=True)
-    for (length, rate, ap, noisy), items in runs.items():
-        used = items[0][0][7]
-        snr = np.array([res.snr for _, res in items])
-        residual = np.array([res.residual for _, res in items])
-        exports = [export_train(res, used) for _, res in items]
-        lines.append(f"ref {case_key(length, rate, ap, noisy)} {used.quiet} {used.train} {used.data} "
-                     + " ".join(f"{v:.2f}" for v in snr.mean(axis=0)) + " "
-                     + " ".join(f"{v:.1f}" for v in residual.mean(axis=0))
-                     + f" {min(exports)} {max(exports)} "
-                     + " ".join(f"{v:.2f}" for v in snr.min(axis=0))
-                     + f" {max(int(res.symbol_errors.sum()) for _, res in items)}"
-                     + f" {max(res.restarts for _, res in items)} {used.data - DATA_SETTLE[ap]}")
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+            if len(items) < len(LONG_SEEDS):
+                continue
+            used = job[7]
+            snr = np.array([res.snr for _, res in items])
+            residual = np.array([res.residual for _, res in items])
+            exports = [export_train(res, used) for _, res in items]
+            lines.append(f"ref {case_key(length, rate, ap, noisy)} {used.quiet} {used.train} {used.data} "
+                         + " ".join(f"{v:.2f}" for v in snr.mean(axis=0)) + " "
+                         + " ".join(f"{v:.1f}" for v in residual.mean(axis=0))
+                         + f" {min(exports)} {max(exports)} "
+                         + " ".join(f"{v:.2f}" for v in snr.min(axis=0))
+                         + f" {max(int(res.symbol_errors.sum()) for _, res in items)}"
+                         + f" {max(res.restarts for _, res in items)} {window_vectors(used, ap)}")
+            with open(path, "w") as handle:
+                handle.write("\n".join(header + lines) + "\n")
 
 
 # ============================================================================

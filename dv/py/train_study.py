@@ -181,8 +181,10 @@ def run(job):
     elif extra.get("ffe_preset") == "pair":
         extra["ffe_preset"] = PairPreset(rate, length)
         extra["dfe_preset"] = ModelDfe(extra["ffe_preset"])
-    elif extra.get("preset") in ("file", "late"):
-        name = pg.preset_name(length, rate, "ap" if ap else "full", extra["preset"] == "late")
+    elif str(extra.get("preset")).startswith(("file", "late")):
+        given = extra["preset"].split(":")
+        name = pg.preset_name(int(given[1]) if len(given) > 1 else length, rate, "ap" if ap else "full",
+                              given[0] == "late")
         pc, ffe, dfe = pg.read_presets(os.path.join(CASE_DIR, "presets.txt"))[name]
         extra["preset"] = (ffe, dfe)
         extra["ffe_pc"] = bool(pc)
@@ -264,6 +266,7 @@ CANDIDATES = dict(
                   settings=dict(ffe_hold=8192, export_dwell=0x4000)),
         candidate("scheme", preset="file", base=am.RESET_SETTINGS),
         candidate("scheme_late", preset="late", base=am.RESET_SETTINGS),
+        candidate("scheme_30", preset="file:30", base=am.RESET_SETTINGS),
     ))
 
 
