@@ -785,18 +785,30 @@ def write_reference(path, case_dir, settings, jobs_max):
         handle.write("\n".join(lines) + "\n")
 
 
-def write_long(path, case_dir, settings, jobs_max):
-    """Noise-free cases over the long seeds, the file rewritten as each case completes."""
+def write_long(path, case_dir, settings, jobs_max, noise=(False, True)):
+    """Cases of the given noise over the long seeds, the file rewritten as each case completes.
+
+    Lines of an existing file made with the same settings are kept for the
+    cases not run, so the noise-free and noisy cases can be run apart.
+    """
     from concurrent.futures import ProcessPoolExecutor
     order = sorted(((length, rate, ap) for ap, rate in BUILD_RATES for length in LENGTHS),
                    key=lambda item: -item[0])
     jobs = []
-    for length, rate, ap in order:
-        plan = case_plan(ap, rate, length)
-        plan = Plan(plan.quiet, plan.train, plan.data * LONG_DATA)
-        jobs += [("long", length, rate, ap, False, case_dir, settings, plan, 0, seed) for seed in LONG_SEEDS]
+    for noisy in noise:
+        for length, rate, ap in order:
+            plan = case_plan(ap, rate, length)
+            plan = Plan(plan.quiet, plan.train, plan.data * LONG_DATA)
+            jobs += [("long", length, rate, ap, noisy, case_dir, settings, plan, 0, seed) for seed in LONG_SEEDS]
+    kept = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            old = handle.read().splitlines()
+        if settings_lines(settings)[1] in old:
+            kept = [line for line in old if line.startswith("ref ")
+                    and (line.split()[4] == "noisy") not in noise]
     header = [HEADER,
-              f"# As adapt_ref.txt for the noise-free cases, with DATA {LONG_DATA} times as long and data",
+              f"# As adapt_ref.txt, with DATA {LONG_DATA} times as long and data",
               "# seeds " + ", ".join(str(v) for v in LONG_SEEDS) + ". snr_mean and residual_mean are the means"
               " over the seeds, snr_worst",
               "# the lowest seed per pair, errors the most symbol errors of a seed, export_first and",
@@ -804,7 +816,7 @@ def write_long(path, case_dir, settings, jobs_max):
               *settings_lines(settings),
               "# ref: length rate build noise quiet train data snr_mean[4] residual_mean[4] export_first",
               "#      export_last snr_worst[4] errors restarts window"]
-    lines = []
+    lines = kept
     runs = {}
     with ProcessPoolExecutor(jobs_max) as pool:
         for job, res in pool.map(reference_job, jobs):
@@ -839,6 +851,8 @@ def main():
     parser.add_argument("--case", help="one case file to run")
     parser.add_argument("--generate", help="write the reference file of every case here")
     parser.add_argument("--generate-long", help="write the reference file of the long runs here")
+    parser.add_argument("--long-noise", choices=("both", "clean", "noisy"), default="both",
+                        help="cases of the long runs, the other lines of an existing file kept")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--rate", default=None)
     parser.add_argument("--ap", action="store_true")
@@ -860,7 +874,8 @@ def main():
         if args.generate:
             write_reference(args.generate, case_dir, RESET_SETTINGS, min(3, args.jobs))
         if args.generate_long:
-            write_long(args.generate_long, case_dir, RESET_SETTINGS, min(3, args.jobs))
+            noise = {"both": (False, True), "clean": (False,), "noisy": (True,)}[args.long_noise]
+            write_long(args.generate_long, case_dir, RESET_SETTINGS, min(3, args.jobs), noise)
         print(f"{time.time() - start:.1f} s")
         return
     if not args.case:
