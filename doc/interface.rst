@@ -1153,6 +1153,29 @@ error vector is applied ``S`` times, the supervisor adds ``log2 S`` to the
 programmed step shift (section 13.2), so that the adaptation per symbol is the
 same at every rate of a build.
 
+In DATA the cancellers track a change of the echo or NEXT through the
+adjoint error of the modulo slicer, which folds the residual at the slicer
+into one decision interval. Tracking therefore holds only while the residual
+that the change leaves at the slicer stays below one PAM16 level. The
+residual of a change of the echo gain then decays with the time constant of
+the table below. At 2.5G and ``CANC_D`` 13 the rounding of the update, whose
+shift includes ``log2 S``, makes the decay slower than eight times that at
+``CANC_D`` 10, more so in the full build. A larger residual slows the update,
+and from about one level rms it no longer moves toward the change. Such a
+disturbance is not tracked and is a divergence for the recovery supervisor
+(section 15).
+
+.. table:: DATA tracking time constant in symbols
+
+   ======  ==========  ==============  ==============
+   Rate    Build       ``CANC_D`` 10   ``CANC_D`` 13
+   ======  ==========  ==============  ==============
+   10G     full        80,000          620,000
+   5G      full, ap    110,000         880,000
+   2.5G    full        130,000         1,400,000
+   2.5G    ap          130,000         1,150,000
+   ======  ==========  ==============  ==============
+
 12.5 Decision-feedback equalizer
 --------------------------------
 
