@@ -31,12 +31,25 @@ int64_t Afe::effective_phase(int pair, int64_t n, int64_t phase) const {
   if (config_.wander_period > 0.0)
     extra += config_.wander_amplitude * std::sin(2.0 * M_PI * static_cast<double>(n) / config_.wander_period);
   extra += walk_;
-  if (config_.freq_error != 0.0) {
-    double ramp = config_.freq_error * static_cast<double>(std::max<int64_t>(0, n - config_.freq_start));
-    if (config_.freq_limit > 0.0) ramp = std::max(-config_.freq_limit, std::min(config_.freq_limit, ramp));
-    extra += ramp;
-  }
+  if (!config_.freq_far_only) extra += freq_ramp(n);
   return phase + static_cast<int64_t>(std::lround(extra));
+}
+
+double Afe::freq_ramp(int64_t n) const {
+  if (config_.freq_error == 0.0) return 0.0;
+  double ramp = config_.freq_error * static_cast<double>(std::max<int64_t>(0, n - config_.freq_start));
+  if (config_.freq_limit > 0.0) ramp = std::max(-config_.freq_limit, std::min(config_.freq_limit, ramp));
+  return ramp;
+}
+
+double Afe::echo_gain(int64_t n) const {
+  double db = n >= config_.echo_step_at ? config_.echo_step : 0.0;
+  if (config_.echo_drift != 0.0) {
+    double ramp = config_.echo_drift * static_cast<double>(std::max<int64_t>(0, n - config_.echo_drift_start));
+    if (config_.echo_drift_limit > 0.0) ramp = std::max(-config_.echo_drift_limit, std::min(config_.echo_drift_limit, ramp));
+    db += ramp;
+  }
+  return db == 0.0 ? 1.0 : std::pow(10.0, db / 20.0);
 }
 
 Afe::Fir Afe::make_fir(const Response& r, int osr, double phi) {
@@ -67,19 +80,23 @@ double Afe::apply(const Fir& fir, const std::vector<double>& x, int64_t n, int64
   return y;
 }
 
-double Afe::clean(int pair, int64_t n, double phi) {
+double Afe::clean(int pair, int64_t n, double phi, double phi_far) {
   const int osr = channel_.osr;
   const int64_t code = static_cast<int64_t>(std::lround(phi * 1024.0));
+  const int64_t code_far = static_cast<int64_t>(std::lround(phi_far * 1024.0));
   if (!fir_valid_[pair] || fir_phase_[pair] != code) {
     fir_echo_[pair] = make_fir(channel_.echo[pair], osr, phi);
     for (int q = 0; q < kPairs; ++q)
       if (q != pair) fir_next_[pair][q] = make_fir(channel_.next[pair][q], osr, phi);
-    fir_cable_[pair] = make_fir(channel_.cable[pair], osr, phi);
     fir_phase_[pair] = code;
-    fir_valid_[pair] = true;
   }
+  if (!fir_valid_[pair] || fir_far_phase_[pair] != code_far) {
+    fir_cable_[pair] = make_fir(channel_.cable[pair], osr, phi_far);
+    fir_far_phase_[pair] = code_far;
+  }
+  fir_valid_[pair] = true;
 
-  double y = apply(fir_echo_[pair], own_[pair], n, future_misses_);
+  double y = echo_gain(n) * apply(fir_echo_[pair], own_[pair], n, future_misses_);
   for (int q = 0; q < kPairs; ++q)
     if (q != pair) y += apply(fir_next_[pair][q], own_[q], n, future_misses_);
   y += apply(fir_cable_[pair], partner_[pair], n, future_misses_);
@@ -92,8 +109,10 @@ int Afe::sample(int pair, int64_t n, int64_t phase) {
     walk_ = std::max(-config_.walk_limit, std::min(config_.walk_limit, walk_));
   }
 
-  const double phi = static_cast<double>(effective_phase(pair, n, phase)) / 1024.0;
-  double y = clean(pair, n, phi);
+  const int64_t near = effective_phase(pair, n, phase);
+  const double far_extra = (config_.freq_far_only ? freq_ramp(n) : 0.0) + config_.far_offset;
+  const int64_t far = near + std::lround(far_extra);
+  double y = clean(pair, n, static_cast<double>(near) / 1024.0, static_cast<double>(far) / 1024.0);
   if (config_.noise && channel_.noise_rms > 0.0) y += channel_.noise_rms * gauss_(rng_);
   if (config_.offset != 0.0) y += config_.offset;
   if (config_.impulse) y += config_.impulse(pair, n);

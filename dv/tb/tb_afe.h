@@ -54,10 +54,17 @@ struct AfeConfig {
   double freq_error = 0.0;                  // codes per symbol
   int64_t freq_start = 0;                   // symbol where the ramp starts
   double freq_limit = 0.0;                  // codes
+  bool freq_far_only = false;               // ramp on the partner's signal only
+  double far_offset = 0.0;                  // codes added to the partner's signal only
   double offset = 0.0;                      // ADC LSB added to every sample
   double drift = 0.0;                       // ADC LSB per symbol, baseline ramp
   int64_t drift_start = 0;                  // symbol where the ramp starts
   double drift_limit = 0.0;                 // ADC LSB
+  double echo_step = 0.0;                   // dB, hybrid echo gain change
+  int64_t echo_step_at = 0;                 // symbol where the step applies
+  double echo_drift = 0.0;                  // dB per symbol, hybrid echo gain ramp
+  int64_t echo_drift_start = 0;             // symbol where the ramp starts
+  double echo_drift_limit = 0.0;            // dB
   bool noise = true;
   std::function<double(int pair, int64_t n)> impulse;  // ADC LSB added to symbol n of the pair
 };
@@ -76,8 +83,11 @@ class Afe {
 
   // ADC sample of symbol n of the pair at the unwrapped interpolator phase
   int sample(int pair, int64_t n, int64_t phase);
-  double clean(int pair, int64_t n, double phi);
+  double clean(int pair, int64_t n, double phi) { return clean(pair, n, phi, phi); }
+  double clean(int pair, int64_t n, double phi, double phi_far);
   int64_t effective_phase(int pair, int64_t n, int64_t phase) const;
+  double freq_ramp(int64_t n) const;
+  double echo_gain(int64_t n) const;
 
   // ADC rounding error of symbol n of the pair, in LSB
   double rounding(int pair, int64_t n) const {
@@ -106,6 +116,7 @@ class Afe {
   double walk_ = 0.0;
 
   std::array<int64_t, kPairs> fir_phase_{};
+  std::array<int64_t, kPairs> fir_far_phase_{};
   std::array<bool, kPairs> fir_valid_{};
   std::array<Fir, kPairs> fir_echo_;
   std::array<std::array<Fir, kPairs>, kPairs> fir_next_;
