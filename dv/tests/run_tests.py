@@ -129,6 +129,20 @@ def test_list(long_run=False):
         add(name + "_ap", build="ap", seed=12, timeout=900)
     for name in ("adapt_drift", "adapt_wander", "adapt_timing"):
         add(name, seed=14, timeout=1200, long_only=name != "adapt_timing")
+
+    # canceller tracking of an echo gain change in DATA at the reset CANC_D;
+    # the return from a 1 dB step or drift takes several time constants
+    for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):
+        suffix = "_ap" if build == "ap" else ""
+        for rate in rates:
+            add(f"canc_track_rate_{rate}{suffix}", build=build, seed=31, timeout=900,
+                long_only=(build, rate) not in (("full", "10g"), ("ap", "5g")))
+            add(f"canc_track_step_{rate}{suffix}", build=build, seed=32, timeout=1800, long_only=True)
+            add(f"canc_track_drift_{rate}{suffix}", build=build, seed=33, timeout=1800, long_only=True)
+
+    # training from reset as a timing slave with the residual frequency error
+    for rate in ("10g", "2g5"):
+        add(f"train_slave_freq_{rate}", seed=34, timeout=1200)
     return tests
 
 
