@@ -341,11 +341,23 @@ double far_phase(Bench& b, int pair, int64_t slot) {
   return static_cast<double>(b.slot_phase(pair, slot)) + b.afe->freq_ramp(slot * kLanes) + b.afe->config().far_offset;
 }
 
-std::array<double, kPairs> largest_phase_error(Bench& b, int64_t from, int64_t to) {
+// The phase error is taken against the phase the loop settles on at the end
+// of DATA, where the tolerated offset is measured, not against the channel's
+// own phase, because each pair's detector has its own lock point.
+std::array<double, kPairs> largest_phase_error(Bench& b, int64_t from, int64_t to, const std::array<double, kPairs>& lock) {
   std::array<double, kPairs> worst{};
   for (int p = 0; p < kPairs; ++p)
-    for (int64_t s = from; s < to; ++s) worst[p] = std::max(worst[p], std::fabs(far_phase(b, p, s)));
+    for (int64_t s = from; s < to; ++s) worst[p] = std::max(worst[p], std::fabs(far_phase(b, p, s) - lock[p]));
   return worst;
+}
+
+std::array<double, kPairs> lock_phase(Bench& b, int64_t from, int64_t to) {
+  std::array<double, kPairs> mean{};
+  for (int p = 0; p < kPairs; ++p) {
+    for (int64_t s = from; s < to; ++s) mean[p] += far_phase(b, p, s);
+    mean[p] /= static_cast<double>(std::max<int64_t>(1, to - from));
+  }
+  return mean;
 }
 
 int64_t count_errors(Bench& b, const CaseFile& c, int64_t first_slot, int64_t& checked) {
@@ -458,10 +470,9 @@ void slave_train(Bench& b, int rate, double sign) {
   }
   b.run_strobes(256);
   const int64_t train_last = b.adc_vectors - 64;
-  const auto train_worst = largest_phase_error(b, train_first, train_last);
-  const auto train_tail = largest_phase_error(b, train_first + (train_last - train_first) * 3 / 4, train_last);
-  pair_figures(b, "phase_error_train", train_worst, "codes");
-  pair_figures(b, "phase_error_train_tail", train_tail, "codes");
+  std::array<double, kPairs> start{};
+  for (int p = 0; p < kPairs; ++p) start[p] = far_phase(b, p, train_first);
+  pair_figures(b, "phase_move_train", largest_phase_error(b, train_first, train_last, start), "codes");
   b.figure("export_vector", static_cast<double>(export_vector), "vectors");
   b.figure("restarts", read_counter(b, kRestartCnt), "");
   b.figure("guard_failures", read_counter(b, kGuardFailCnt), "");
@@ -480,7 +491,12 @@ void slave_train(Bench& b, int rate, double sign) {
   b.check((b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_PHASE_MASK) == DK_PHASE_DTRK, "schedule not in DTRK in DATA");
   int64_t checked = 0;
   const int64_t errors = count_errors(b, c, data_first + data_vectors / 4, checked);
-  const auto data_worst = largest_phase_error(b, data_first, b.adc_vectors - 64);
+  const int64_t data_last = b.adc_vectors - 64;
+  const auto lock = lock_phase(b, data_last - 1024, data_last);
+  const auto train_worst = largest_phase_error(b, train_first, train_last, lock);
+  const auto data_worst = largest_phase_error(b, data_first, data_last, lock);
+  pair_figures(b, "phase_lock", lock, "codes");
+  pair_figures(b, "phase_error_train", train_worst, "codes");
   pair_figures(b, "phase_error_data", data_worst, "codes");
   b.figure("symbols_checked", static_cast<double>(checked), "");
   b.figure("symbol_errors", static_cast<double>(errors), "");
