@@ -210,6 +210,37 @@ divergence and latency targets by their own tests.
        residual and the slicer SNR do not fall by more than 1 dB and 0.5 dB
        and the canceller norm moves less than 0.5 dB. Plain-error LMS loses up
        to 20 dB of residual on the same run in the NumPy model.
+   * - ``canc_track_rate_<rate>`` (10G and ap 5G in ``make test``, the
+       others in ``make test-long``)
+     - DATA on the 30 m case with its fixed coefficients and precoders, the
+       echo and NEXT updates enabled in DTRK at the reset ``CANC_D``. The AFE
+       raises the hybrid echo gain by 0.25 dB. After half a time constant the
+       part of the step left on the echo taps, projected on the taps before
+       the step, gives the time constant of every pair, which must be within
+       25 % of the Interface Specification, section 12.4.
+   * - ``canc_track_step_<rate>``, ``canc_track_drift_<rate>``
+       (``make test-long``)
+     - The same link with the echo gain raised by 1 dB at once, or lowered
+       by 1 dB over four time constants. The return is the first point after
+       which the echo and NEXT residual of the coefficients read over the bus
+       is at least 45 dB below the echo and the slicer SNR of the next 16,384
+       symbols is within 0.5 dB of its value before the change, on every
+       pair, within 12 time constants of the step or 10 of the end of the
+       drift. The return time is a figure.
+   * - ``train_slave_freq_10g``, ``train_slave_freq_2g5``
+     - Training from reset through the schedule with the preset start, as a
+       timing slave with ``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 2,
+       the partner's signal drifting at the tolerated residual frequency
+       error of section 13.2 (+20 ppm at 10G, -20 ppm at 2.5G) from the
+       first TRAIN strobe, echo and NEXT without it. The export within
+       65,536 TRAIN vectors, no symbol error in DATA on the noise-free 30 m
+       case and no timing loss are required. The phase error is the
+       sampling phase of the partner's signal against the phase the loop
+       settles on at the end of DATA. Its largest value in TRAIN and in DATA
+       must stay within the offset the trained link tolerates, measured
+       afterwards with the loop and every update stopped: the largest offset
+       of a ladder from 8 to 256 codes at which, in both directions, every
+       pair's slicer MSE stays below ``MSE_TARGET`` with no symbol error.
    * - ``adapt_wander`` (``make test-long``)
      - Phase word peak, sampling-phase residual against the last slot before
        a 17 codes rms wander (at most a quarter of it) and the FFE centroid
