@@ -64,6 +64,18 @@ list is the authority, and this section groups its entries.
        channels at 10G and 5G a preconditioned FFE update, trains every
        noise-free channel without symbol errors. It needs a preset table
        and registers that the Interface Specification does not have.
+   * - ``train_slave_freq_10g``, ``train_slave_freq_2g5``
+     - Training from reset with the preset start as a timing slave, with the
+       loop settings and the 20 ppm of the Interface Specification, section
+       13.2, does not export in the bit-exact model. The phase words run
+       about 520,000 codes in TRAIN and the MSE of pair 3 diverges at 10G.
+       The same happens at 2 to 10 ppm, and at 10G with ``KP_SHIFT`` 0 and
+       at 0 ppm. Only 2.5G at 0 ppm passes. With echo and NEXT removed from
+       the channel both rates export with no symbol error at 20 ppm, so the
+       phase word that follows the error moves the echo and NEXT sampling
+       (section 3.1) away from the cancellers faster than they adapt, about
+       1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
+       TRAIN against the 32 codes the trained link tolerates.
    * - other ``adapt_*`` entries
      - Slicer SNR of one pair 0.50 to 0.77 dB away from the NumPy reference
        (``adapt_30m_2g5`` is 0.56 dB above it), or symbol errors at 100 m 5G,
@@ -187,9 +199,27 @@ weaknesses found by probes and by reasoning.
        (``canc_manual_modes``, model and design agree). The push of a
        quarter of the tap puts a residual of more than one PAM16 level at
        the slicer, where the modulo-slicer error gives the update no reliable
-       sign (Design Review, section 7.6). The specification states no rate
-       for DATA tracking, and the test does not yet push within the decision
-       interval.
+       sign (Design Review, section 7.6). The tracking range and time
+       constants are now in the Interface Specification, section 12.4, and
+       ``canc_track_rate_*`` checks them with a step inside the range.
+   * - Echo change of 1 dB in DATA
+     - A 1 dB step of the echo gain leaves a residual of 0.33 to 0.65 level
+       rms (peak 1.1 to 2.2) at the slicer on the 30 m cases, beyond the
+       tracking range of the Interface Specification, section 12.4. It still
+       returns, after 573,000 symbols at 10G (7.2 time constants) and
+       541,000 to 590,000 at the other rates (``canc_track_step_*``, CANC_D
+       10). On the 55 m 10G and the 100 m cases it leaves 0.98 to 5.3 levels
+       rms, and the NumPy model does not move back at all (residual 11 to 18
+       dB below the echo after 300,000 symbols, from 19 dB), so such a
+       change is a divergence for the recovery supervisor. The tests use the
+       30 m cases only.
+   * - Tracking tests at ``CANC_D`` 13
+     - The return figures were measured at ``CANC_D`` 10. At 13 every
+       return takes about eight times as long, and at 2.5G about ten times
+       (NumPy: the 1 dB step at 10G is back to 47 to 49 dB after 4.8
+       million symbols). The step and drift tests then take hours of
+       simulation in the full build at 2.5G, so they run in ``make
+       test-long`` only, and ``canc_track_rate_*`` runs half a time constant.
    * - ``canc_step_wide``
      - Its tap-movement figure is 0 LSB on the correct design, so it shows
        that wide step fields are carried to the cancellers only through the
