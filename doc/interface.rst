@@ -1157,10 +1157,12 @@ In DATA the cancellers track a change of the echo or NEXT through the
 adjoint error of the modulo slicer, which folds the residual at the slicer
 into one decision interval. Tracking therefore holds only while the residual
 that the change leaves at the slicer stays below one PAM16 level. The
-residual of a change of the echo gain then decays with the time constant of
-the table below. At 2.5G and ``CANC_D`` 13 the rounding of the update, whose
-shift includes ``log2 S``, makes the decay slower than eight times that at
-``CANC_D`` 10, more so in the full build. A larger residual slows the update,
+residual of a 0.5 dB change of the echo gain then decays with the time
+constant of the table below. At 2.5G and ``CANC_D`` 13 the rounding of the
+update, whose shift includes ``log2 S``, makes the decay slower than eight
+times that at ``CANC_D`` 10, more so in the full build, and slower still as
+the residual shrinks (about 5,000,000 symbols for a 0.25 dB change in the
+full build). A larger residual slows the update,
 and from about one level rms it no longer moves toward the change. Such a
 disturbance is not tracked and is a divergence for the recovery supervisor
 (section 15).
