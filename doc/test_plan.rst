@@ -214,7 +214,7 @@ divergence and latency targets by their own tests.
        others in ``make test-long``)
      - DATA on the 30 m case with its fixed coefficients and precoders, the
        echo and NEXT updates enabled in DTRK at the reset ``CANC_D``. The AFE
-       raises the hybrid echo gain by 0.25 dB. After half a time constant the
+       raises the hybrid echo gain by 0.5 dB. After half a time constant the
        part of the step left on the echo taps, projected on the taps before
        the step, gives the time constant of every pair, which must be within
        25 % of the Interface Specification, section 12.4.
