@@ -207,8 +207,9 @@ weaknesses found by probes and by reasoning.
        rms (peak 1.1 to 2.2) at the slicer on the 30 m cases, beyond the
        tracking range of the Interface Specification, section 12.4. It still
        returns, after 573,000 symbols at 10G (7.2 time constants) and
-       541,000 to 590,000 at the other rates (``canc_track_step_*``, CANC_D
-       10). On the 55 m 10G and the 100 m cases it leaves 0.98 to 5.3 levels
+       541,000 to 672,000 at the other rates and builds (``canc_track_step_*``
+       in ``make test-long``, ``CANC_D`` 10). On the 55 m 10G and the 100 m
+       cases it leaves 0.98 to 5.3 levels
        rms, and the NumPy model does not move back at all (residual 11 to 18
        dB below the echo after 300,000 symbols, from 19 dB), so such a
        change is a divergence for the recovery supervisor. The tests use the
@@ -219,7 +220,9 @@ weaknesses found by probes and by reasoning.
        (NumPy: the 1 dB step at 10G is back to 47 to 49 dB after 4.8
        million symbols). The step and drift tests then take hours of
        simulation in the full build at 2.5G, so they run in ``make
-       test-long`` only, and ``canc_track_rate_*`` runs half a time constant.
+       test-long`` only and have not been run at 13. ``canc_track_rate_*``
+       runs half a time constant and was run at 13 with the model in place
+       of the design only.
    * - ``canc_step_wide``
      - Its tap-movement figure is 0 LSB on the correct design, so it shows
        that wide step fields are carried to the cancellers only through the
