@@ -21,18 +21,18 @@ namespace {
 // Canceller tracking helpers
 // ============================================================================
 
-constexpr uint32_t kTrackCtrl = DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_SCHED_EN;
-constexpr uint32_t kResetCancD = (DK_RST_CANC_STEP & DK_CANC_STEP_D_MASK) >> DK_CANC_STEP_D_SHIFT;
-constexpr int64_t kWindow = 4096;          // symbols per pair in one SNR window
-constexpr int kBeforeWindows = 4;
-constexpr int kHoldWindows = 4;
-constexpr double kStepDb = 1.0;
-constexpr double kDriftDb = -1.0;
-constexpr double kRateStepDb = 0.5;
-constexpr double kRateTolerance = 0.25;
-constexpr double kStepLimit = 12.0;      // time constants to the return
-constexpr double kDriftRamp = 4.0;
-constexpr double kDriftLimit = 10.0;
+constexpr uint32_t kTrackCtrl     = DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_SCHED_EN;
+constexpr uint32_t kResetCancD    = (DK_RST_CANC_STEP & DK_CANC_STEP_D_MASK) >> DK_CANC_STEP_D_SHIFT;
+constexpr int64_t  kWindow        = 4096;    // symbols per pair in one SNR window
+constexpr int      kBeforeWindows = 4;
+constexpr int      kHoldWindows   = 4;
+constexpr double   kStepDb        = 1.0;
+constexpr double   kDriftDb       = -1.0;
+constexpr double   kRateStepDb    = 0.5;
+constexpr double   kRateTolerance = 0.25;
+constexpr double   kStepLimit     = 12.0;    // time constants to the return
+constexpr double   kDriftRamp     = 4.0;
+constexpr double   kDriftLimit    = 10.0;
 
 // DATA tracking time constants of the Interface Specification, section 12.4,
 // in symbols, at CANC_D 10 and 13
@@ -269,16 +269,15 @@ void track_drift(Bench& b, int rate) {
 // Slave-mode training helpers
 // ============================================================================
 
-constexpr uint32_t kPresetEn = 1u << 4;    // ADAPT_CTRL.PRESET_EN
-constexpr uint32_t kFfePc = 1u << 5;       // ADAPT_CTRL.FFE_PC
-constexpr uint16_t kGuardFailCnt = 0x0E4;
-constexpr uint16_t kRestartCnt = 0x0E8;
-constexpr uint32_t kTrainCtrl = DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_FFE_EN | DK_ADAPT_CTRL_DFE_EN |
-                                DK_ADAPT_CTRL_SCHED_EN | kPresetEn;
-constexpr uint32_t kTimStepSlave = (2u << 16) | (8u << 8) | 2u;   // KO 2, KI 8, KP 2
-constexpr double kPpm = 20.0;                                     // Interface Specification, section 13.2
-constexpr double kSnrLossTolerated = 1.0;
-constexpr int64_t kPoll = 1024;
+constexpr uint32_t kPresetEn         = 1u << 4;    // ADAPT_CTRL.PRESET_EN
+constexpr uint32_t kFfePc            = 1u << 5;    // ADAPT_CTRL.FFE_PC
+constexpr uint16_t kGuardFailCnt     = 0x0E4;
+constexpr uint16_t kRestartCnt       = 0x0E8;
+constexpr uint32_t kTrainCtrl        = DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_FFE_EN |
+                                       DK_ADAPT_CTRL_DFE_EN | DK_ADAPT_CTRL_SCHED_EN | kPresetEn;
+constexpr uint32_t kTimStepSlave     = (2u << 16) | (8u << 8) | 2u;    // KO 2, KI 8, KP 2
+constexpr double   kPpm              = 20.0;                           // Interface Specification, section 13.2
+constexpr int64_t  kPoll             = 1024;
 
 uint32_t ffe_preset_word(int p, int k) { return 0x400u * p + 0x1E0 + k; }
 uint32_t dfe_preset_word(int p, int k) { return 0x400u * p + 0x340 + k; }
