@@ -220,9 +220,9 @@ weaknesses found by probes and by reasoning.
        (NumPy: the 1 dB step at 10G is back to 47 to 49 dB after 4.8
        million symbols). The step and drift tests then take hours of
        simulation in the full build at 2.5G, so they run in ``make
-       test-long`` only and have not been run at 13. ``canc_track_rate_*``
-       runs half a time constant and was run at 13 with the model in place
-       of the design only.
+       test-long`` only. At 13 only ``canc_track_step_10g`` (back after
+       4,366,000 symbols, 7.0 time constants) and ``canc_track_rate_*`` (half
+       a time constant) were run, with the model in place of the design.
    * - ``canc_step_wide``
      - Its tap-movement figure is 0 LSB on the correct design, so it shows
        that wide step fields are carried to the cancellers only through the
