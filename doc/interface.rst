@@ -474,7 +474,8 @@ The FFE has 24 taps with the cursor at tap 6. Its coefficients are stored in
    V[n]  = sum(k = 0 .. 23) Ff[k] * C[n - k]             (exact, units 2^-20 level)
    Yr[n] = (V[n] + 2^12) >>> 13                           (units 2^-7 level)
 
-``C[m]`` is zero for symbols before the last reset or flush. The filter
+``C[m]`` is zero for symbols before the last reset or flush. Every tap has a
+preset word of the same format (section 8.2). The filter
 coefficients are read in cycle ``c_adc(w) + 9``. In DATA mode the value passed
 to the slicer is ``Yr[11:0]``, which is ``Yr`` modulo 32 levels and is never
 clamped. In the other modes it is ``sat12(Yr)``. The unfolded copy
@@ -685,15 +686,34 @@ NEXT taps 32 to 63 in the ap build.
    p*0x400 + 0x000 + k  (k < 256)    26 s    Echo tap k
    p*0x400 + 0x100 + 0x40*j + k      26 s    NEXT canceller j (0 to 2), tap k (k < 64)
    p*0x400 + 0x1C0 + k  (k < 24)     28 s    FFE tap k
+   p*0x400 + 0x1E0 + k  (k < 24)     28 s    FFE preset of tap k
    p*0x400 + 0x200 + k  (1..48)      16 s    Precoder shadow tap k
    p*0x400 + 0x240                   24 u    AGC gain state GA
    p*0x400 + 0x241                   24 s    DC state DA
    p*0x400 + 0x242                   24 s    BLW state BA
    p*0x400 + 0x250                   32 s    Timing offset OF[p]
    p*0x400 + 0x300 + k  (1..48)      24 s    DFE tap Bd[k]
+   p*0x400 + 0x340 + k  (1..48)      24 s    DFE preset of tap Bd[k]
    0x1000                            32 s    Timing common phase PH
    0x1001                            32 s    Timing integrator IN
    ================================  ======  ==========================================
+
+The preset words hold the start of training that the host chooses for the
+cable. Each has the format of its tap (the stored ``W`` of section 5.4 or
+``Bd`` of section 12.5), is written and read like the tap with the cycles of
+section 8.1, and is cleared by reset. Only a bus write changes a preset, and
+presets are not checkpointed.
+
+An initialization pulse of section 13.3 (``ffe_init`` or ``dfe_init`` of the
+adaptation controls) in a cycle in which the ``preset`` bit of the training
+controls (section 11) is set loads every tap of the unit from its preset
+instead of the cursor-only start. The tap takes the preset as it stands in
+the pulse cycle, so a preset write that lands at the end of the pulse cycle is
+not seen by that initialization and applies to the next one. A bus write to a
+tap that lands at the end of the pulse cycle wins over the initialization of
+that tap, as in section 12.1, and every other tap is initialized. With the
+``preset`` bit clear the pulse gives the cursor-only start of section 13.3,
+and the presets are not read.
 
 A bus write to a precoder tap writes the shadow set, sets that tap's valid bit
 and restarts the pair's preparation. It does not begin a new set and is never
@@ -1027,6 +1047,13 @@ coefficient bus.
   pulse. Units read it in the cycle in which they write an update, except
   the FFE step shift, which is read one cycle earlier (section 12.2). Its
   timing is given in section 13.2.
+* ``dk_super`` drives the training controls ``train_ctl_t`` to every pair from
+  a register beside ``adapt_t``. ``dk_ffe`` and ``dk_dfe`` read ``preset`` in
+  the cycle of an initialization pulse (section 8.2), and ``dk_ffe`` reads
+  ``ffe_pc`` in cycle ``c_adc(w) + 23`` for the update of vector ``w``
+  (section 12.2).
+* ``dk_ffe`` and ``dk_dfe`` deliver the export guard measures below to
+  ``dk_super`` from registers.
 * ``dk_ffe`` delivers the adjoint error vector of section 12.3 with its valid
   bit and flag to the pair's ``dk_echo`` and ``dk_next`` in its arrival cycle.
 * Every coefficient holder takes ``cbus_req_t`` from a register of
@@ -1040,6 +1067,44 @@ coefficient bus.
   ``ckpt_evt_t`` to ``dk_regs``. It reports ``rec_evt_t`` and
   ``rec_status_t`` to ``dk_regs``, and takes the ``rec_cfg_t`` fields of the
   recovery registers.
+
+The export guard of section 13.4 reads three measures of every pair, listed in
+the table below. Each is a register output, and the table gives its value in
+cycle ``t``. After reset ``main_tap_o`` is 0 in the first cycle out of reset
+and the other two are 0.
+
+.. table:: Export guard measures
+
+   ===============  ======  =====  ===================================================
+   Port             Unit    Bits   Value in cycle ``t``
+   ===============  ======  =====  ===================================================
+   ``main_tap_o``   dk_ffe  1      1 when ``|Ff[6]| >= |Ff[k]|`` for every ``k``, taps
+                                   as they stand in cycle ``t - 2``
+   ``gain_o``       dk_dfe  16 s   Cursor gain of the last complete block
+   ``b1_preset_o``  dk_dfe  16 s   ``Bd[1]`` preset ``>>> 8`` as it stands in cycle
+                                   ``t - 1``
+   ===============  ======  =====  ===================================================
+
+``Ff[k]`` are the 20-bit filter bits of section 5.4, and the magnitudes are
+exact (``|-2^19| = 2^19``), so a tie goes to the cursor. The taps of cycle
+``t - 2`` include the writes made at the end of cycle ``t - 3``.
+
+The cursor gain is measured over blocks of 1,024 symbols of unflagged TRAIN
+vectors. Every valid vector whose mode is TRAIN and whose clip and impulse
+flags (section 5.1) are both clear adds, for each lane,
+``s[n_l] * Yu[n_l]`` to the block sum ``Gs``, with ``Yu`` the unfolded FFE
+output of section 5.4 and ``s`` the PAM2 decision of the TRAIN slicer of
+section 5.5 for that symbol (+1 when ``q >= 0``, else -1, with ``q`` taken
+after the DFE when ``DFE_EN`` applies, section 12.5). A flagged TRAIN vector
+adds nothing and does not count. When the block holds 1,024 symbols it is
+complete::
+
+   gain_o <= sat16(Gs >>> 10)        (units 1/128 level, 1152 for a gain of 1)
+
+and the next block starts empty. A valid vector of any other mode, and a flush,
+empty the block and set ``gain_o`` to 0, so ``gain_o`` is 0 until a block
+completes in the current TRAIN. For vector ``w`` the change is seen from cycle
+``c_adc(w) + 19``, and for a flush in cycle ``f`` from cycle ``f + 1``.
 
 12 Adaptation
 =============
@@ -1080,18 +1145,43 @@ The FFE updates every tap from the slicer error ``err`` of section 5.5 and the
 canceller outputs ``C`` that the filter used::
 
    g[k]  = sum over lanes err[n_l] * C[n_l - k]                k = 0 .. 23
-   u[k]  = rnd(g[k], Sf)
+   u[k]  = rnd(v[k], Sf)
    W[k] <= sat28(W[k] - u[k])
 
 ``W[k]`` is the 28-bit stored tap of section 5.4 and ``Sf`` the FFE step shift.
-In DATA the two taps beside the cursor move together: ``u[5]`` and ``u[7]``
-are both replaced by ``(u[5] + u[7]) >>> 1`` before the saturating add, so
-their difference keeps its value from the end of training. The update of
-vector ``w`` is written at the end of cycle ``c_adc(w) + 23`` with the step
-shift ``Sf`` the supervisor drives in cycle ``c_adc(w) + 22``. It is made when
-the vector's mode is TRAIN or DATA and the FFE is enabled, and it is
-suppressed when any of the vectors ``w - Wf`` to ``w`` is flagged, with
-``Wf = 12`` for ``P = 2`` and ``Wf = 23`` for ``P = 1``.
+``v`` is the preconditioned gradient ``v4`` below for a TRAIN vector when the
+``ffe_pc`` training control is set in cycle ``c_adc(w) + 23``, and ``g``
+otherwise. DATA vectors are never preconditioned. In DATA the two taps beside
+the cursor move together: ``u[5]`` and ``u[7]`` are both replaced by
+``(u[5] + u[7]) >>> 1`` before the saturating add, so their difference keeps
+its value from the end of training.
+
+The preconditioner is ``Q^T Q`` with ``Q = (1 - 0.75 z^-1)^2``, truncated to
+the 24 taps. It takes four passes, each over all taps at once from the result
+of the pass before (``v0 = g``). The first two look at the next tap and the
+last two at the previous one::
+
+   v1[k] = v0[k] - v0[k+1] + (v0[k+1] >>> 2)        v0[24] = 0
+   v2[k] = v1[k] - v1[k+1] + (v1[k+1] >>> 2)        v1[24] = 0
+   v3[k] = v2[k] - v2[k-1] + (v2[k-1] >>> 2)        v2[-1] = 0
+   v4[k] = v3[k] - v3[k-1] + (v3[k-1] >>> 2)        v3[-1] = 0
+
+The passes are exact. ``>>> 2`` is the floor shift and the only rounding
+before ``rnd``, and no pass saturates. ``g`` fits 32 bits two's complement and
+each pass needs at most one more bit, so ``v4`` fits 36 bits.
+
+The update of vector ``w`` is written at the end of cycle ``c_adc(w) + 27``,
+preconditioned or not, with the step shift ``Sf`` the supervisor drives in
+cycle ``c_adc(w) + 26`` and the FFE enable it drives in cycle
+``c_adc(w) + 27``. It adds to the taps as they stand in cycle
+``c_adc(w) + 27``, so a bus write that lands at the end of
+``c_adc(w) + 26`` is included and one that lands at the end of
+``c_adc(w) + 27`` wins (section 8.1), and the DATA rule for taps 5 and 7
+applies in the same cycle. A saturated update raises ``sat_ffe`` in cycle
+``c_adc(w) + 28``. The update is made when the vector's mode is TRAIN or DATA
+and the FFE is enabled, and it is suppressed when any of the vectors ``w - Wf``
+to ``w`` is flagged, with ``Wf = 12`` for ``P = 2`` and ``Wf = 23`` for
+``P = 1``.
 
 12.3 Adjoint error
 ------------------
@@ -1157,8 +1247,8 @@ same at every rate of a build.
 --------------------------------
 
 The DFE of a pair has 48 taps ``Bd[k]`` (``k = 1 .. 48``), 24-bit two's
-complement. Its filter bits ``b[k] = Bd[k] >>> 8`` have the precoder format
-Q3.13. The DFE acts on vectors whose mode is TRAIN while ``DFE_EN`` is set.
+complement, each with a preset word of the same format (section 8.2). Its
+filter bits ``b[k] = Bd[k] >>> 8`` have the precoder format Q3.13. The DFE acts on vectors whose mode is TRAIN while ``DFE_EN`` is set.
 The slicer input of section 5.5 is then::
 
    R[n] = (9 * sum(k = 1 .. 48) b[k] * s[n - k] + 2^5) >>> 6     (units 1/128)
