@@ -53,6 +53,9 @@ module dk_ffe
 
   localparam int unsigned LineDepth   = FfeTaps + Lanes - 1;
   localparam int unsigned TapIdxWidth = $clog2(FfeTaps);
+  localparam int unsigned BusWords    = 2 * FfeTaps;
+  localparam int unsigned BusIdxWidth = $clog2(BusWords);
+  localparam int unsigned MagWidth    = FfeFiltWidth;
   localparam int unsigned ProdWidth   = FfeFiltWidth + CancWidth;
   localparam int unsigned GroupSize   = 4;
   localparam int unsigned Groups      = FfeTaps / GroupSize;
@@ -89,22 +92,36 @@ module dk_ffe
   } result_t;
 
   // ==========================================================================
-  // Bus port
+  // Bus port, taps then presets
   // ==========================================================================
 
+  localparam logic [9:0] PresetOffset = 10'h020;
+
   logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_q;
+  logic [FfeTaps-1:0][FfeCoefWidth-1:0] preset_q;
   logic [9:0]                           req_word;
+  logic                                 req_tap;
+  logic                                 req_preset;
   logic                                 req_hit;
+  logic [BusIdxWidth-1:0]               req_index;
+  logic                                 bus_access;
+  logic [BusIdxWidth-1:0]               bus_access_index;
   logic                                 bus_write;
+  logic                                 preset_write;
   logic [TapIdxWidth-1:0]               bus_index;
   logic [FfeCoefWidth-1:0]              bus_wdata;
+  logic [FfeCoefWidth-1:0]              bus_rword;
 
-  assign req_word = cbus_req_i.addr[9:0] - CbusFfeBase;
-  assign req_hit  = (cbus_req_i.addr[CbusAddrWidth-1:10] == 3'(pair_i))
-                    && (req_word < 10'(FfeTaps));
+  assign req_word   = cbus_req_i.addr[9:0] - CbusFfeBase;
+  assign req_tap    = req_word < 10'(FfeTaps);
+  assign req_preset = (req_word >= PresetOffset) && (req_word < PresetOffset + 10'(FfeTaps));
+  assign req_hit    = (cbus_req_i.addr[CbusAddrWidth-1:10] == 3'(pair_i))
+                      && (req_tap || req_preset);
+  assign req_index  = req_tap ? BusIdxWidth'(req_word[TapIdxWidth-1:0])
+                              : BusIdxWidth'(req_word[TapIdxWidth-1:0]) + BusIdxWidth'(FfeTaps);
 
   dk_cbus_port #(
-    .Words     (FfeTaps),
+    .Words     (BusWords),
     .DataWidth (FfeCoefWidth),
     .Signed    (1'b1)
   ) u_cbus_port (
@@ -112,13 +129,34 @@ module dk_ffe
     .rst_ni  (rst_ni),
     .req_i   (cbus_req_i),
     .hit_i   (req_hit),
-    .index_i (req_word[TapIdxWidth-1:0]),
-    .write_o (bus_write),
-    .index_o (bus_index),
+    .index_i (req_index),
+    .write_o (bus_access),
+    .index_o (bus_access_index),
     .wdata_o (bus_wdata),
-    .rword_i (coef_q[bus_index]),
+    .rword_i (bus_rword),
     .rsp_o   (cbus_rsp_o)
   );
+
+  logic bus_on_preset;
+
+  assign bus_on_preset = bus_access_index >= BusIdxWidth'(FfeTaps);
+  assign bus_index     = bus_on_preset ? TapIdxWidth'(bus_access_index - BusIdxWidth'(FfeTaps))
+                                       : TapIdxWidth'(bus_access_index);
+  assign bus_write     = bus_access && !bus_on_preset;
+  assign preset_write  = bus_access && bus_on_preset;
+  assign bus_rword     = bus_on_preset ? preset_q[bus_index] : coef_q[bus_index];
+
+  // ==========================================================================
+  // Presets
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preset_q <= '0;
+    end else if (preset_write) begin
+      preset_q[bus_index] <= bus_wdata;
+    end
+  end
 
   // ==========================================================================
   // Error window flag (c+20)
@@ -139,7 +177,7 @@ module dk_ffe
   );
 
   // ==========================================================================
-  // Tap update (c+21 to c+23)
+  // Tap update (c+21 to c+27)
   // ==========================================================================
 
   logic                                 upd_write;
@@ -170,6 +208,7 @@ module dk_ffe
     .err_mode_i        (err_mode_i),
     .err_window_flag_i (window_flag),
     .err_i             (err_i),
+    .precond_i         (train_i.ffe_pc),
     .enable_i          (adapt_i.ffe_en),
     .shift_i           (step_shift_q),
     .coef_i            (coef_q),
@@ -211,6 +250,8 @@ module dk_ffe
     for (int k = 0; k < FfeTaps; k++) begin
       if (bus_write && (32'(bus_index) == k)) begin
         coef_d[k] = bus_wdata;
+      end else if (adapt_i.ffe_init && train_i.preset) begin
+        coef_d[k] = preset_q[k];
       end else if (adapt_i.ffe_init) begin
         coef_d[k] = (k == FfeCursor) ? FfeCoefWidth'($signed(cfg_i.ffe_init)) <<< InitShift : '0;
       end else if (upd_write) begin
@@ -441,12 +482,48 @@ module dk_ffe
 
   assign sat_evt_o = sat_evt_q;
 
-  // export guard measure, not built yet
-  assign main_tap_o = 1'b0;
+  // ==========================================================================
+  // Main tap measure
+  // ==========================================================================
+
+  // magnitudes of the taps of cycle t, then the compare, seen in t + 2
+  logic [FfeTaps-1:0][MagWidth-1:0] mag_d;
+  logic [FfeTaps-1:0][MagWidth-1:0] mag_q;
+  logic                             main_d;
+  logic                             main_q;
+
+  always_comb begin
+    for (int k = 0; k < FfeTaps; k++) begin
+      logic [MagWidth-1:0] filt;
+      filt     = coef_q[k][FfeCoefWidth-1 -: FfeFiltWidth];
+      mag_d[k] = filt[MagWidth-1] ? MagWidth'(-filt) : filt;
+    end
+  end
+
+  // ties go to the cursor
+  always_comb begin
+    main_d = 1'b1;
+    for (int k = 0; k < FfeTaps; k++) begin
+      if ((k != FfeCursor) && (mag_q[k] > mag_q[FfeCursor])) begin
+        main_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_q  <= '0;
+      main_q <= 1'b0;
+    end else begin
+      mag_q  <= mag_d;
+      main_q <= main_d;
+    end
+  end
+
+  assign main_tap_o = main_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{train_i, ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, req_word[9:TapIdxWidth],
-                           cfg_i, adapt_i};
+  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i, adapt_i};
 
   // ==========================================================================
   // Assertions
@@ -474,6 +551,12 @@ module dk_ffe
              clk_i, rst_ni)
   `DK_ASSERT(a_update_needs_enable, upd_write |-> adapt_i.ffe_en && !ctrl_i.flush,
              clk_i, rst_ni)
+
+  // presets change only on a bus write
+  `DK_ASSERT(a_preset_holds, !preset_write |=> (preset_q == $past(preset_q)), clk_i, rst_ni)
+  `DK_ASSERT(a_preset_init, adapt_i.ffe_init && train_i.preset && !bus_write
+             |=> (coef_q == $past(preset_q)), clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_main_tap_known, main_tap_o, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

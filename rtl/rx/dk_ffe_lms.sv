@@ -27,7 +27,10 @@ module dk_ffe_lms
   input  logic                                err_window_flag_i,
   input  logic [Lanes-1:0][ErrWidth-1:0]      err_i,
 
-  // step controls and taps of the write cycle (c+23)
+  // preconditioner select (c+23)
+  input  logic                                precond_i,
+
+  // step controls and taps of the write cycle (c+27)
   input  logic                                enable_i,
   input  logic [AdaptStepWidth-1:0]           shift_i,
   input  logic [Taps-1:0][FfeCoefWidth-1:0]   coef_i,
@@ -45,10 +48,13 @@ module dk_ffe_lms
   localparam int unsigned LineDepth = Taps + Lanes - 1;
   localparam int unsigned ProdWidth = ErrWidth + CancWidth;
   localparam int unsigned GradWidth = ProdWidth + 1;
-  localparam int unsigned StepWidth = GradWidth + 1;
+  localparam int unsigned Passes    = 4;
+  localparam int unsigned PcWidth   = GradWidth + Passes;
+  localparam int unsigned StepWidth = PcWidth + 1;
   localparam int unsigned NextWidth = StepWidth + 1;
   localparam int unsigned TopWidth  = NextWidth - FfeCoefWidth + 1;
   localparam int unsigned NearWidth = FfeCoefWidth + 2;
+  localparam int unsigned FarWidth  = StepWidth - FfeCoefWidth - 1;
 
   localparam logic [FfeCoefWidth-1:0] CoefMax = {1'b0, {(FfeCoefWidth-1){1'b1}}};
   localparam logic [FfeCoefWidth-1:0] CoefMin = {1'b1, {(FfeCoefWidth-1){1'b0}}};
@@ -61,13 +67,15 @@ module dk_ffe_lms
   localparam int unsigned ErrStage   = RxLatency;
   localparam int unsigned ProdStage  = ErrStage + 1;
   localparam int unsigned SumStage   = ErrStage + 2;
-  localparam int unsigned WriteStage = ErrStage + 3;
+  localparam int unsigned PassFirst  = ErrStage + 3;
+  localparam int unsigned WriteStage = PassFirst + Passes;
 
   typedef struct packed {
     logic  valid;
-    logic  adapt;  // TRAIN or DATA
+    logic  adapt;    // TRAIN or DATA
     logic  data;
     logic  flag;
+    logic  precond;  // set from the pass-1 cycle on
   } tag_t;
 
   // ==========================================================================
@@ -113,11 +121,12 @@ module dk_ffe_lms
   end
 
   // ==========================================================================
-  // Error register and tags (c+21 to c+23)
+  // Error register and tags (c+21 to c+27)
   // ==========================================================================
 
   tag_t [WriteStage:ProdStage]         tag_q;
   tag_t                                tag_in;
+  logic                                precond_first;
   logic [Lanes-1:0][ErrWidth-1:0]      err_q;
 
   always_comb begin
@@ -128,13 +137,17 @@ module dk_ffe_lms
     tag_in.flag  = err_window_flag_i;
   end
 
+  // TRAIN vectors only
+  assign precond_first = precond_i && tag_q[PassFirst].adapt && !tag_q[PassFirst].data;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q <= '0;
     end else if (flush_i) begin
       tag_q <= '0;
     end else begin
-      tag_q <= {tag_q[WriteStage-1:ProdStage], tag_in};
+      tag_q                      <= {tag_q[WriteStage-1:ProdStage], tag_in};
+      tag_q[PassFirst+1].precond <= precond_first;
     end
   end
 
@@ -200,10 +213,90 @@ module dk_ffe_lms
   end
 
   // ==========================================================================
-  // Step, rounding and saturating write (c+23)
+  // Preconditioner passes (c+23 to c+26)
   // ==========================================================================
 
-  // With h = floor(2g / 2^Sf), W - rnd(g, Sf) is W + ~(h >>> 1) + !h[0] for
+  // Passes 1 and 2 take the next tap, 3 and 4 the previous one. Each pass
+  // grows one bit, which always holds the exact result, so nothing saturates.
+  // A vector that is not preconditioned is only sign-extended, which keeps
+  // one update latency.
+  logic signed [PcWidth-1:0] pass_in [Passes][Taps];
+  logic signed [PcWidth-1:0] pass_d [Passes][Taps];
+  logic signed [PcWidth-1:0] pass_q [Passes][Taps];
+  logic [Passes-1:0]         pass_on;
+
+  for (genvar k = 0; k < Taps; k++) begin : g_pass_first
+    assign pass_in[0][k] = PcWidth'(grad_q[k]);
+  end
+
+  assign pass_on[0] = precond_first;
+
+  for (genvar i = 0; i < Passes; i++) begin : g_pass
+    localparam int unsigned InWidth  = GradWidth + i;
+    localparam int unsigned OutWidth = InWidth + 1;
+    localparam bit          Forward  = (i < Passes / 2);
+
+    if (i > 0) begin : g_chain
+      assign pass_on[i] = tag_q[PassFirst+i].precond;
+      for (genvar k = 0; k < Taps; k++) begin : g_in
+        assign pass_in[i][k] = pass_q[i-1][k];
+      end
+    end
+
+    for (genvar k = 0; k < Taps; k++) begin : g_tap
+      localparam int Near = Forward ? k + 1 : k - 1;
+
+      logic [OutWidth-1:0] own;
+      logic [OutWidth-1:0] near;
+      logic [OutWidth-1:0] near_inv;
+      logic [OutWidth-1:0] quarter;
+      logic [OutWidth-1:0] sum;
+      logic [OutWidth-1:0] carry;
+      logic [OutWidth-1:0] result;
+
+      assign own = OutWidth'($signed(pass_in[i][k][InWidth-1:0]));
+      if ((Near < 0) || (Near >= Taps)) begin : g_edge
+        assign near = '0;
+      end else begin : g_inner
+        assign near = OutWidth'($signed(pass_in[i][Near][InWidth-1:0]));
+      end
+
+      // own - near + (near >>> 2), the carry-in of the negation in bit 0
+      assign near_inv = ~near;
+      assign quarter  = OutWidth'($signed(near) >>> 2);
+      assign sum      = own ^ near_inv ^ quarter;
+      assign carry    = {(own[OutWidth-2:0] & near_inv[OutWidth-2:0])
+                         | (own[OutWidth-2:0] & quarter[OutWidth-2:0])
+                         | (near_inv[OutWidth-2:0] & quarter[OutWidth-2:0]), 1'b1};
+      assign result   = sum + carry;
+
+      assign pass_d[i][k] = pass_on[i] ? PcWidth'($signed(result)) : PcWidth'($signed(own));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Passes; i++) begin
+        for (int k = 0; k < Taps; k++) begin
+          pass_q[i][k] <= '0;
+        end
+      end
+    end else begin
+      for (int i = 0; i < Passes; i++) begin
+        if (tag_q[PassFirst+i].valid) begin
+          for (int k = 0; k < Taps; k++) begin
+            pass_q[i][k] <= pass_d[i][k];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step, rounding and saturating write (c+27)
+  // ==========================================================================
+
+  // With h = floor(2v / 2^Sf), W - rnd(v, Sf) is W + ~(h >>> 1) + !h[0] for
   // every shift including 0. In DATA the pair beside the cursor becomes
   // W + ~(h5 >>> 2) + ~(h7 >>> 2) + 2 - f, f being the carry of the four low
   // bits. The shift is read in this cycle, so the rounding costs no adder and
@@ -231,76 +324,75 @@ module dk_ffe_lms
   endfunction
 
   logic signed [StepWidth-1:0] step_h [Taps];
-  logic [NextWidth-1:0]        coef_ext;
-  logic [NextWidth-1:0]        step_inv;
   logic [NextWidth-1:0]        before_inv;
   logic [NextWidth-1:0]        after_inv;
-  logic [NextWidth-1:0]        pair_sum;
-  logic [NextWidth-1:0]        pair_carry;
   logic [2:0]                  pair_low;
   logic [1:0]                  pair_half;
-  logic [NextWidth-1:0]        next_w [Taps];
-  logic [TopWidth-1:0]         next_top;
-  logic [NearWidth-1:0]        near_w;
-  logic [2:0]                  near_top;
-  logic [3:0]                  step_top;
-  logic                        step_far;
 
   always_comb begin
-    upd_coef_o = '0;
-    upd_sat_o  = '0;
     for (int k = 0; k < Taps; k++) begin
-      step_h[k] = $signed({grad_q[k], 1'b0}) >>> shift_i;
+      step_h[k] = $signed({pass_q[Passes-1][k], 1'b0}) >>> shift_i;
+    end
+  end
+
+  assign pair_low   = 3'(step_h[TapBefore][1]) + 3'(step_h[TapBefore][0])
+                      + 3'(step_h[TapAfter][1]) + 3'(step_h[TapAfter][0]);
+  assign pair_half  = 2'(pair_low >> 1);
+  assign before_inv = ~NextWidth'(step_h[TapBefore] >>> 2);
+  assign after_inv  = ~NextWidth'(step_h[TapAfter] >>> 2);
+
+  for (genvar k = 0; k < Taps; k++) begin : g_write
+    logic [NextWidth-1:0]    coef_ext;
+    logic [NextWidth-1:0]    step_inv;
+    logic [NearWidth-1:0]    near_w;
+    logic [2:0]              near_top;
+    logic [FarWidth-1:0]     step_top;
+    logic                    step_far;
+    logic                    near_sat;
+    logic [FfeCoefWidth-1:0] single_coef;
+
+    assign coef_ext = NextWidth'($signed(coef_i[k]));
+    assign step_inv = ~NextWidth'(step_h[k] >>> 1);
+    assign near_w   = NearWidth'(prefix_add(coef_ext, step_inv, !step_h[k][0]));
+    assign step_top = FarWidth'(step_h[k] >>> (FfeCoefWidth + 1));
+    assign step_far = !((&step_top) || !(|step_top));
+    assign near_top = near_w[NearWidth-1:FfeCoefWidth-1];
+    assign near_sat = step_far || !((&near_top) || !(|near_top));
+
+    always_comb begin
+      if (step_far) begin
+        single_coef = step_top[FarWidth-1] ? CoefMax : CoefMin;
+      end else if (near_sat) begin
+        single_coef = near_top[2] ? CoefMin : CoefMax;
+      end else begin
+        single_coef = near_w[FfeCoefWidth-1:0];
+      end
     end
 
-    pair_low   = 3'(step_h[TapBefore][1]) + 3'(step_h[TapBefore][0])
-                 + 3'(step_h[TapAfter][1]) + 3'(step_h[TapAfter][0]);
-    pair_half  = 2'(pair_low >> 1);
-    before_inv = ~NextWidth'(step_h[TapBefore] >>> 2);
-    after_inv  = ~NextWidth'(step_h[TapAfter] >>> 2);
+    if ((k == TapBefore) || (k == TapAfter)) begin : g_pair
+      logic [NextWidth-1:0]    pair_sum;
+      logic [NextWidth-1:0]    pair_carry;
+      logic [NextWidth-1:0]    next_w;
+      logic [TopWidth-1:0]     next_top;
+      logic                    pair_sat;
+      logic [FfeCoefWidth-1:0] pair_coef;
 
-    for (int k = 0; k < Taps; k++) begin
-      coef_ext   = NextWidth'($signed(coef_i[k]));
-      pair_sum   = '0;
-      pair_carry = '0;
-      step_inv   = '0;
-      next_w[k]  = '0;
-      next_top   = '0;
-      near_w     = '0;
-      near_top   = '0;
-      step_top   = '0;
-      step_far   = 1'b0;
-      if (tag_q[WriteStage].data && ((k == TapBefore) || (k == TapAfter))) begin
-        pair_sum   = coef_ext ^ before_inv ^ after_inv;
-        pair_carry = {(coef_ext[NextWidth-2:0] & before_inv[NextWidth-2:0])
-                      | (coef_ext[NextWidth-2:0] & after_inv[NextWidth-2:0])
-                      | (before_inv[NextWidth-2:0] & after_inv[NextWidth-2:0]),
-                      pair_half == 2'd0};
-        next_w[k]  = prefix_add(pair_sum, pair_carry, pair_half != 2'd2);
+      assign pair_sum   = coef_ext ^ before_inv ^ after_inv;
+      assign pair_carry = {(coef_ext[NextWidth-2:0] & before_inv[NextWidth-2:0])
+                           | (coef_ext[NextWidth-2:0] & after_inv[NextWidth-2:0])
+                           | (before_inv[NextWidth-2:0] & after_inv[NextWidth-2:0]),
+                           pair_half == 2'd0};
+      assign next_w     = prefix_add(pair_sum, pair_carry, pair_half != 2'd2);
+      assign next_top   = next_w[NextWidth-1:FfeCoefWidth-1];
+      assign pair_sat   = !((&next_top) || !(|next_top));
+      assign pair_coef  = pair_sat ? (next_top[TopWidth-1] ? CoefMin : CoefMax)
+                                   : next_w[FfeCoefWidth-1:0];
 
-        next_top     = next_w[k][NextWidth-1:FfeCoefWidth-1];
-        upd_sat_o[k] = !((&next_top) || !(|next_top));
-        if (upd_sat_o[k]) begin
-          upd_coef_o[k] = next_top[TopWidth-1] ? CoefMin : CoefMax;
-        end else begin
-          upd_coef_o[k] = next_w[k][FfeCoefWidth-1:0];
-        end
-      end else begin
-        step_inv = ~NextWidth'(step_h[k] >>> 1);
-        near_w   = NearWidth'(prefix_add(coef_ext, step_inv, !step_h[k][0]));
-        step_top = 4'(step_h[k] >>> (FfeCoefWidth + 1));
-        step_far = !((&step_top) || !(|step_top));
-        near_top = near_w[NearWidth-1:FfeCoefWidth-1];
-
-        upd_sat_o[k] = step_far || !((&near_top) || !(|near_top));
-        if (step_far) begin
-          upd_coef_o[k] = step_top[3] ? CoefMax : CoefMin;
-        end else if (upd_sat_o[k]) begin
-          upd_coef_o[k] = near_top[2] ? CoefMin : CoefMax;
-        end else begin
-          upd_coef_o[k] = near_w[FfeCoefWidth-1:0];
-        end
-      end
+      assign upd_coef_o[k] = tag_q[WriteStage].data ? pair_coef : single_coef;
+      assign upd_sat_o[k]  = tag_q[WriteStage].data ? pair_sat : near_sat;
+    end else begin : g_single
+      assign upd_coef_o[k] = single_coef;
+      assign upd_sat_o[k]  = near_sat;
     end
   end
 
@@ -318,6 +410,8 @@ module dk_ffe_lms
   `DK_ASSERT_KNOWN(a_upd_known, upd_o, clk_i, rst_ni)
   `DK_ASSERT(a_upd_data_known, upd_o |-> !$isunknown({upd_coef_o, upd_sat_o}), clk_i, rst_ni)
   `DK_ASSERT(a_no_upd_when_flagged, upd_flag_o |-> !upd_o, clk_i, rst_ni)
+  `DK_ASSERT(a_precond_train_only, tag_q[WriteStage].precond |-> tag_q[WriteStage].adapt
+             && !tag_q[WriteStage].data, clk_i, rst_ni)
 
   // DATA steps move the taps beside the cursor together
   `DK_ASSERT(a_cursor_pair_together,
