@@ -34,7 +34,7 @@ module dk_dfe
   // filter bits for the export, index k = 1 .. 48
   output logic [DfeTaps:1][DfeFiltWidth-1:0] filt_o,
   output logic                               sat_evt_o,
-  output logic [GuardGainWidth-1:0]               gain_o,
+  output logic [GuardGainWidth-1:0]          gain_o,
   output logic [DfeFiltWidth-1:0]            b1_preset_o,
 
   // coefficient bus
@@ -49,6 +49,8 @@ module dk_dfe
   localparam int unsigned HistDepth   = DfeTaps + 2 * Lanes;
   localparam int unsigned Window      = (Lanes == 2) ? 24 : 48;
   localparam int unsigned IndexWidth  = $clog2(DfeTaps);
+  localparam int unsigned BusWords    = 2 * DfeTaps;
+  localparam int unsigned BusIdxWidth = $clog2(BusWords);
   localparam int unsigned SumWidth    = 27;
   localparam int unsigned GradWidth   = ErrWidth + 1;
   localparam int unsigned StepWidth   = GradWidth + 6;
@@ -81,22 +83,34 @@ module dk_dfe
     assign filt_o[k] = filt[k];
   end
 
-  logic [9:0]              req_word;
-  logic                    req_hit;
-  logic [IndexWidth-1:0]   req_index;
-  logic                    bus_write;
-  logic [IndexWidth-1:0]   bus_index;
-  logic [DfeCoefWidth-1:0] bus_wdata;
-  logic [DfeCoefWidth-1:0] bus_rword;
+  localparam logic [9:0] PresetBase = CbusDfeBase + 10'h040;
 
-  assign req_word  = cbus_req_i.addr[9:0];
-  assign req_hit   = !cbus_req_i.addr[CbusAddrWidth-1] && (cbus_req_i.addr[11:10] == pair_i)
-                     && (req_word > CbusDfeBase) && (req_word <= CbusDfeBase + 10'(DfeTaps));
-  assign req_index = IndexWidth'(req_word - CbusDfeBase - 10'd1);
-  assign bus_rword = coef_q[bus_index];
+  logic [DfeTaps-1:0][DfeCoefWidth-1:0] preset_q;
+  logic [9:0]                           req_word;
+  logic                                 req_pair;
+  logic                                 req_tap;
+  logic                                 req_preset;
+  logic                                 req_hit;
+  logic [BusIdxWidth-1:0]               req_index;
+  logic                                 bus_access;
+  logic [BusIdxWidth-1:0]               bus_access_index;
+  logic                                 bus_on_preset;
+  logic                                 bus_write;
+  logic                                 preset_write;
+  logic [IndexWidth-1:0]                bus_index;
+  logic [DfeCoefWidth-1:0]              bus_wdata;
+  logic [DfeCoefWidth-1:0]              bus_rword;
+
+  assign req_word   = cbus_req_i.addr[9:0];
+  assign req_pair   = !cbus_req_i.addr[CbusAddrWidth-1] && (cbus_req_i.addr[11:10] == pair_i);
+  assign req_tap    = (req_word > CbusDfeBase) && (req_word <= CbusDfeBase + 10'(DfeTaps));
+  assign req_preset = (req_word > PresetBase) && (req_word <= PresetBase + 10'(DfeTaps));
+  assign req_hit    = req_pair && (req_tap || req_preset);
+  assign req_index  = req_tap ? BusIdxWidth'(req_word - CbusDfeBase - 10'd1)
+                              : BusIdxWidth'(req_word - PresetBase - 10'd1) + BusIdxWidth'(DfeTaps);
 
   dk_cbus_port #(
-    .Words     (DfeTaps),
+    .Words     (BusWords),
     .DataWidth (DfeCoefWidth),
     .Signed    (1'b1)
   ) u_cbus (
@@ -105,12 +119,39 @@ module dk_dfe
     .req_i   (cbus_req_i),
     .hit_i   (req_hit),
     .index_i (req_index),
-    .write_o (bus_write),
-    .index_o (bus_index),
+    .write_o (bus_access),
+    .index_o (bus_access_index),
     .wdata_o (bus_wdata),
     .rword_i (bus_rword),
     .rsp_o   (cbus_rsp_o)
   );
+
+  assign bus_on_preset = bus_access_index >= BusIdxWidth'(DfeTaps);
+  assign bus_index     = bus_on_preset ? IndexWidth'(bus_access_index - BusIdxWidth'(DfeTaps))
+                                       : IndexWidth'(bus_access_index);
+  assign bus_write     = bus_access && !bus_on_preset;
+  assign preset_write  = bus_access && bus_on_preset;
+  assign bus_rword     = bus_on_preset ? preset_q[bus_index] : coef_q[bus_index];
+
+  // ==========================================================================
+  // Presets
+  // ==========================================================================
+
+  logic [DfeFiltWidth-1:0] b1_preset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preset_q    <= '0;
+      b1_preset_q <= '0;
+    end else begin
+      if (preset_write) begin
+        preset_q[bus_index] <= bus_wdata;
+      end
+      b1_preset_q <= preset_q[0][DfeCoefWidth-1 -: DfeFiltWidth];
+    end
+  end
+
+  assign b1_preset_o = b1_preset_q;
 
   // ==========================================================================
   // Decision history
@@ -532,6 +573,8 @@ module dk_dfe
     always_comb begin
       if (bus_hit) begin
         coef_d[k-1] = bus_wdata;
+      end else if (init && train_i.preset) begin
+        coef_d[k-1] = preset_q[k-1];
       end else if (init) begin
         coef_d[k-1] = '0;
       end else if (upd) begin
@@ -581,12 +624,89 @@ module dk_dfe
 
   assign sat_evt_o = sat_evt_q;
 
-  // export guard measures, not built yet
-  assign gain_o      = '0;
-  assign b1_preset_o = '0;
+  // ==========================================================================
+  // Cursor gain over blocks of unflagged TRAIN symbols (c+17, c+18)
+  // ==========================================================================
+
+  localparam int unsigned BlockSymbols = 1024;
+  localparam int unsigned BlockShift   = $clog2(BlockSymbols);
+  localparam int unsigned TermWidth    = UnfoldWidth + Lanes;
+  localparam int unsigned GainSumWidth = UnfoldWidth + BlockShift + 1;
+  localparam int unsigned MeanWidth    = GainSumWidth - BlockShift;
+
+  logic signed [TermWidth-1:0] term_d;
+  logic signed [TermWidth-1:0] term_q;
+  logic                        term_valid_q;
+  logic                        term_train_q;
+  logic                        term_clean_q;
+
+  // s Yu is Yu or -Yu by the sign of the decided value
+  always_comb begin
+    term_d = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (soft_q[l][SoftWidth-1]) begin
+        term_d -= TermWidth'($signed(unfold_q[l]));
+      end else begin
+        term_d += TermWidth'($signed(unfold_q[l]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q       <= '0;
+      term_valid_q <= 1'b0;
+      term_train_q <= 1'b0;
+      term_clean_q <= 1'b0;
+    end else if (ctrl_i.flush) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= tag17_q.valid;
+      if (tag17_q.valid) begin
+        term_q       <= term_d;
+        term_train_q <= tag17_q.mode == ModeTrain;
+        term_clean_q <= tag17_q.flags == '0;
+      end
+    end
+  end
+
+  logic [BlockShift-1:0]          block_count_q;
+  logic signed [GainSumWidth-1:0] block_sum_q;
+  logic signed [GainSumWidth-1:0] block_next;
+  logic signed [MeanWidth-1:0]    block_mean;
+  logic                           block_done;
+  logic [GuardGainWidth-1:0]      gain_q;
+
+  assign block_next = block_sum_q + GainSumWidth'(term_q);
+  assign block_mean = MeanWidth'(block_next >>> BlockShift);
+  assign block_done = block_count_q == BlockShift'(BlockSymbols - Lanes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_count_q <= '0;
+      block_sum_q   <= '0;
+      gain_q        <= '0;
+    end else if (ctrl_i.flush || (term_valid_q && !term_train_q)) begin
+      block_count_q <= '0;
+      block_sum_q   <= '0;
+      gain_q        <= '0;
+    end else if (term_valid_q && term_clean_q) begin
+      if (block_done) begin
+        block_count_q <= '0;
+        block_sum_q   <= '0;
+        gain_q        <= GuardGainWidth'(sat_s(wide_t'(block_mean), GuardGainWidth));
+      end else begin
+        block_count_q <= block_count_q + BlockShift'(Lanes);
+        block_sum_q   <= block_next;
+      end
+    end
+  end
+
+  assign gain_o = gain_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{train_i, ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, adapt_i, tag18_q.flags};
+  assign unused_inputs = ^{train_i.ffe_pc, ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, adapt_i,
+                           tag18_q.flags};
 
   // ==========================================================================
   // Assertions
@@ -612,6 +732,11 @@ module dk_dfe
   `DK_ASSERT(a_update_needs_enable, upd |-> adapt_i.dfe_upd && !ctrl_i.flush,
              clk_i, rst_ni)
   `DK_ASSERT(a_history_cleared, ctrl_i.flush |=> (hist_q == '0), clk_i, rst_ni)
+  `DK_ASSERT(a_preset_holds, !preset_write |=> (preset_q == $past(preset_q)), clk_i, rst_ni)
+  `DK_ASSERT(a_preset_init, init && train_i.preset && !bus_write |=> (coef_q == $past(preset_q)),
+             clk_i, rst_ni)
+  `DK_ASSERT(a_gain_cleared, ctrl_i.flush |=> (gain_o == '0), clk_i, rst_ni)
+  `DK_ASSERT(a_block_symbols, (32'(block_count_q) % Lanes) == 0, clk_i, rst_ni)
   `DK_ASSERT(a_data_signs_zero, arrive && (ffe_mode_i == ModeData) |=> (hist_q[Lanes-1:0] == '0),
              clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
