@@ -13,6 +13,7 @@ module dk_fv_sat_dfe
   input  logic                              rst_ni,
   input  ctrl_t                             ctrl_i,
   input  adapt_t                            adapt_i,
+  input  train_ctl_t                        train_i,
   input  logic                              ffe_valid_i,
   input  mode_e                             ffe_mode_i,
   input  flags_t                            ffe_flags_i,
@@ -43,6 +44,7 @@ module dk_fv_sat_dfe
     .ctrl_i       (ctrl_i),
     .pair_i       (2'd0),
     .adapt_i      (adapt_i),
+    .train_i      (train_i),
     .ffe_valid_i  (ffe_valid_i),
     .ffe_mode_i   (ffe_mode_i),
     .ffe_flags_i  (ffe_flags_i),
@@ -55,6 +57,8 @@ module dk_fv_sat_dfe
     .sum_unfold_o (),
     .filt_o       (),
     .sat_evt_o    (sat_evt),
+    .gain_o       (),
+    .b1_preset_o  (),
     .cbus_req_i   (cbus_idle),
     .cbus_rsp_o   ()
   );
@@ -107,6 +111,28 @@ module dk_fv_sat_dfe
     end
   end
 
+  // ==========================================================================
+  // Gain block: |term| <= Lanes 2^17 and |sum| <= count 2^17 hold, so the
+  // block sum never wraps
+  // ==========================================================================
+
+  localparam int unsigned YuMax = 1 << (UnfoldWidth - 1);
+
+  typedef logic signed [47:0] long_t;
+
+  function automatic long_t magnitude(input long_t value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  logic gain_bound_ok;
+
+  assign gain_bound_ok =
+      (magnitude(long_t'(u_dfe.term_q)) <= long_t'(Lanes * YuMax))
+      && (magnitude(long_t'(u_dfe.block_sum_q)) <= long_t'(u_dfe.block_count_q) * long_t'(YuMax))
+      && ((u_dfe.block_count_q % Lanes) == 0)
+      && (long_t'(u_dfe.block_next)
+          == long_t'(u_dfe.block_sum_q) + long_t'(u_dfe.term_q));
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -125,6 +151,7 @@ module dk_fv_sat_dfe
         end
       end
       assert (sat_evt == clamp_q);
+      assert (gain_bound_ok);
     end
   end
 `endif

@@ -17,14 +17,17 @@ module dk_fv_sat_ffe
   input  mode_e                             err_mode_i,
   input  logic                              err_window_flag_i,
   input  logic [Lanes-1:0][ErrWidth-1:0]    err_i,
+  input  logic                              precond_i,
   input  logic                              enable_i,
   input  logic [AdaptStepWidth-1:0]         shift_i,
   input  logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_i
 );
 
-  localparam int unsigned GradWidth  = ErrWidth + CancWidth + 1;
+  localparam int unsigned Passes     = 4;
+  localparam int unsigned SumWidth   = ErrWidth + CancWidth + 1;
+  localparam int unsigned GradWidth  = SumWidth + Passes;
   localparam int unsigned RefWidth   = GradWidth + FfeCoefWidth;
-  localparam int unsigned WriteStage = RxLatency + 3;
+  localparam int unsigned WriteStage = RxLatency + 3 + Passes;
   localparam int unsigned TapBefore  = FfeCursor - 1;
   localparam int unsigned TapAfter   = FfeCursor + 1;
 
@@ -50,6 +53,7 @@ module dk_fv_sat_ffe
     .err_mode_i        (err_mode_i),
     .err_window_flag_i (err_window_flag_i),
     .err_i             (err_i),
+    .precond_i         (precond_i),
     .enable_i          (enable_i),
     .shift_i           (shift_i),
     .coef_i            (coef_i),
@@ -60,7 +64,37 @@ module dk_fv_sat_ffe
   );
 
   // ==========================================================================
-  // Reference: W <= sat28(W - rnd(g, Sf)), the taps beside the cursor taking
+  // Reference passes: v - n + (n >>> 2) over the pass's own input width, exact
+  // ==========================================================================
+
+  logic [Passes-1:0][FfeTaps-1:0] pass_match;
+  logic                           pass_ok;
+
+  function automatic ref_t pass_input(input logic [GradWidth-1:0] value, input int unsigned width);
+    return (ref_t'($signed(value)) <<< (RefWidth - width)) >>> (RefWidth - width);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < Passes; i++) begin
+      for (int k = 0; k < FfeTaps; k++) begin
+        int   near;
+        ref_t own;
+        ref_t other;
+        ref_t exact;
+        near  = (i < Passes / 2) ? k + 1 : k - 1;
+        own   = pass_input(u_lms.pass_in[i][k], SumWidth + i);
+        other = ((near < 0) || (near >= FfeTaps)) ? ref_t'(0)
+              : pass_input(u_lms.pass_in[i][near], SumWidth + i);
+        exact = u_lms.pass_on[i] ? own - other + (other >>> 2) : own;
+        pass_match[i][k] = ref_t'($signed(u_lms.pass_d[i][k])) == exact;
+      end
+    end
+  end
+
+  assign pass_ok = &pass_match;
+
+  // ==========================================================================
+  // Reference: W <= sat28(W - rnd(v, Sf)), the taps beside the cursor taking
   // the mean of their steps in DATA
   // ==========================================================================
 
@@ -81,7 +115,7 @@ module dk_fv_sat_ffe
 
   always_comb begin
     for (int k = 0; k < FfeTaps; k++) begin
-      step[k] = rnd(u_lms.grad_q[k], shift_i);
+      step[k] = rnd(u_lms.pass_q[Passes-1][k], shift_i);
     end
     if (data) begin
       step[TapBefore] = (step[TapBefore] + step[TapAfter]) >>> 1;
@@ -112,6 +146,9 @@ module dk_fv_sat_ffe
         if (AllTaps || (k == 0) || (k == TapBefore) || (k == TapAfter) || (k == FfeTaps - 1)) begin
           assert (upd_coef[k] == expected[k]);
           assert (upd_sat[k] == clamp[k]);
+          for (int i = 0; i < Passes; i++) begin
+            assert (pass_match[i][k]);
+          end
         end
       end
     end

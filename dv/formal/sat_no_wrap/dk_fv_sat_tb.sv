@@ -11,6 +11,7 @@ module dk_fv_sat_tb;
   localparam int unsigned CancTaps     = 16;
   localparam int unsigned CancSlots    = CancTaps / CancBlocks;
   localparam int unsigned Lanes        = lanes_of(1'b0);
+  localparam int unsigned FfeWrite     = RxLatency + 7;
 
   logic clk;
   logic rst_n;
@@ -57,6 +58,7 @@ module dk_fv_sat_tb;
   mode_e                                ffe_err_mode;
   logic                                 ffe_err_flag;
   logic [Lanes-1:0][ErrWidth-1:0]       ffe_err;
+  logic                                 ffe_precond;
   logic [AdaptStepWidth-1:0]            ffe_shift;
   logic [FfeTaps-1:0][FfeCoefWidth-1:0] ffe_coef;
 
@@ -72,6 +74,7 @@ module dk_fv_sat_tb;
     .err_mode_i        (ffe_err_mode),
     .err_window_flag_i (ffe_err_flag),
     .err_i             (ffe_err),
+    .precond_i         (ffe_precond),
     .enable_i          (1'b1),
     .shift_i           (ffe_shift),
     .coef_i            (ffe_coef)
@@ -79,6 +82,7 @@ module dk_fv_sat_tb;
 
   ctrl_t                             ctrl;
   adapt_t                            adapt;
+  train_ctl_t                        train;
   logic                              dfe_valid;
   mode_e                             dfe_mode;
   flags_t                            dfe_flags;
@@ -93,6 +97,7 @@ module dk_fv_sat_tb;
     .rst_ni       (rst_n),
     .ctrl_i       (ctrl),
     .adapt_i      (adapt),
+    .train_i      (train),
     .ffe_valid_i  (dfe_valid),
     .ffe_mode_i   (dfe_mode),
     .ffe_flags_i  (dfe_flags),
@@ -146,13 +151,15 @@ module dk_fv_sat_tb;
   `DK_FV_CHECK(a_canc_words, 1'b1 |=> u_canc.u_coef.coef_q == $past(u_canc.expected))
   `DK_FV_CHECK(a_canc_event, u_canc.upd_sat == u_canc.clamp_any)
 
-  `DK_FV_CHECK(a_ffe_words, u_ffe.u_lms.tag_q[RxLatency + 3].valid
+  `DK_FV_CHECK(a_ffe_words, u_ffe.u_lms.tag_q[FfeWrite].valid
                             |-> u_ffe.upd_coef == u_ffe.expected && u_ffe.upd_sat == u_ffe.clamp)
+  `DK_FV_CHECK(a_ffe_passes, u_ffe.pass_ok)
 
   `DK_FV_CHECK(a_dfe_words, u_dfe.u_dfe.upd && !u_dfe.u_dfe.init
                             |=> u_dfe.u_dfe.coef_q == $past(u_dfe.expected))
   `DK_FV_CHECK(a_dfe_event, 1'b1 |=> u_dfe.sat_evt == $past(u_dfe.u_dfe.upd && (|u_dfe.clamp)
                                                             || u_dfe.sum_clamp))
+  `DK_FV_CHECK(a_dfe_gain_bound, u_dfe.gain_bound_ok)
 
   `DK_FV_CHECK(a_tim_integ, u_timing.u_timing.integ_update
                             |=> 48'(u_timing.u_timing.integ_q) == $past(u_timing.integ_next))
@@ -174,7 +181,9 @@ module dk_fv_sat_tb;
   int unsigned canc_clamps;
   int unsigned ffe_clamps;
   int unsigned ffe_pair_steps;
+  int unsigned ffe_precond_steps;
   int unsigned dfe_clamps;
+  int unsigned dfe_gain_blocks;
   int unsigned tim_clamps;
 
   always_ff @(posedge clk) begin
@@ -185,11 +194,18 @@ module dk_fv_sat_tb;
       if (u_canc.clamp_any) begin
         canc_clamps <= canc_clamps + 1;
       end
-      if (u_ffe.u_lms.tag_q[RxLatency + 3].valid && (|u_ffe.clamp)) begin
+      if (u_ffe.u_lms.tag_q[FfeWrite].valid && (|u_ffe.clamp)) begin
         ffe_clamps <= ffe_clamps + 1;
       end
-      if (u_ffe.u_lms.tag_q[RxLatency + 3].valid && u_ffe.data) begin
+      if (u_ffe.u_lms.tag_q[FfeWrite].valid && u_ffe.data) begin
         ffe_pair_steps <= ffe_pair_steps + 1;
+      end
+      if (u_ffe.u_lms.tag_q[FfeWrite].valid && u_ffe.u_lms.tag_q[FfeWrite].precond) begin
+        ffe_precond_steps <= ffe_precond_steps + 1;
+      end
+      if (u_dfe.u_dfe.term_valid_q && u_dfe.u_dfe.term_train_q && u_dfe.u_dfe.term_clean_q
+          && u_dfe.u_dfe.block_done) begin
+        dfe_gain_blocks <= dfe_gain_blocks + 1;
       end
       if (u_dfe.u_dfe.upd && (|u_dfe.clamp)) begin
         dfe_clamps <= dfe_clamps + 1;
@@ -215,7 +231,9 @@ module dk_fv_sat_tb;
     canc_clamps    = 0;
     ffe_clamps     = 0;
     ffe_pair_steps = 0;
+    ffe_precond_steps = 0;
     dfe_clamps     = 0;
+    dfe_gain_blocks = 0;
     tim_clamps     = 0;
     rst_n          = 1'b0;
     counter_clear  = 1'b0;
@@ -231,10 +249,12 @@ module dk_fv_sat_tb;
     ffe_err_mode   = ModeTrain;
     ffe_err_flag   = 1'b0;
     ffe_err        = '0;
+    ffe_precond    = 1'b0;
     ffe_shift      = '0;
     ffe_coef       = '0;
     ctrl           = '0;
     adapt          = '0;
+    train          = '0;
     dfe_valid      = 1'b0;
     dfe_mode       = ModeTrain;
     dfe_flags      = '0;
@@ -275,6 +295,7 @@ module dk_fv_sat_tb;
       ffe_err_mode   = chance(500) ? ModeData : ModeTrain;
       ffe_err_flag   = chance(20);
       ffe_err        = {Lanes{ErrWidth'($urandom)}};
+      ffe_precond    = chance(500);
       ffe_shift      = chance(800) ? AdaptStepWidth'($urandom % 8) : AdaptStepWidth'($urandom);
       for (int k = 0; k < FfeTaps; k++) begin
         ffe_coef[k] = chance(300) ? {chance(500) ? 2'b01 : 2'b10, 26'($urandom)}
@@ -286,9 +307,13 @@ module dk_fv_sat_tb;
       adapt.dfe_upd   = !chance(50);
       adapt.dfe_en    = chance(500);
       adapt.dfe_init  = ($urandom % 20000) == 0;
+      train.preset    = chance(500);
       adapt.dfe_shift = chance(900) ? AdaptStepWidth'($urandom % 4) : AdaptStepWidth'($urandom);
       dfe_valid       = (cycle % 2) == 0;
-      dfe_mode        = chance(900) ? ModeTrain : mode_e'($urandom % 4);
+      // long TRAIN runs let the gain blocks complete
+      if (($urandom % 5000) == 0) begin
+        dfe_mode = chance(800) ? ModeTrain : mode_e'($urandom % 4);
+      end
       dfe_flags       = chance(5) ? flags_t'(1) : '0;
       // runs of one large level give errors of one sign, which walk the taps
       // to a rail
@@ -319,12 +344,14 @@ module dk_fv_sat_tb;
     $display("dk_fv_sat_tb: seed %0d, %0d cycles, %0d assertion failures", Seed, Cycles, failures);
     $display("dk_fv_sat_tb: clamps seen: counter %0d, canceller %0d, FFE %0d, DFE %0d, timing %0d",
              counter_clamps, canc_clamps, ffe_clamps, dfe_clamps, tim_clamps);
-    $display("dk_fv_sat_tb: %0d FFE steps of the cursor pair", ffe_pair_steps);
+    $display("dk_fv_sat_tb: %0d FFE steps of the cursor pair, %0d preconditioned FFE steps",
+             ffe_pair_steps, ffe_precond_steps);
+    $display("dk_fv_sat_tb: %0d DFE gain blocks", dfe_gain_blocks);
     if (failures != 0) begin
       $fatal(1, "dk_fv_sat_tb: %0d assertion failures", failures);
     end
     if (counter_clamps == 0 || canc_clamps == 0 || ffe_clamps == 0 || ffe_pair_steps == 0
-        || dfe_clamps == 0 || tim_clamps == 0) begin
+        || ffe_precond_steps == 0 || dfe_clamps == 0 || dfe_gain_blocks == 0 || tim_clamps == 0) begin
       $fatal(1, "dk_fv_sat_tb: a saturation check was not exercised");
     end
     $finish;
