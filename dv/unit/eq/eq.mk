@@ -1,0 +1,38 @@
+# ============================================================================
+# eq.mk : FFE and DFE training bench build and run
+# ============================================================================
+
+EQ_DIR    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+EQ_ROOT   ?= $(abspath $(EQ_DIR)/../../..)
+EQ_BUILD  ?= $(abspath $(BUILD_DIR))/eq
+EQ_CYCLES ?= 200000
+RTL_DIR   ?= $(EQ_ROOT)/rtl
+
+EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_window.sv \
+           rx/dk_ffe_lms.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv rx/dk_ffe.sv \
+           rx/dk_dfe_csa.sv rx/dk_dfe.sv)
+
+# build, period: the full build at 10G and 5G, the ap build at 5G
+EQ_CONFIGS := full1 full2 ap1
+full1_ARGS := -GApBuild=0 -GPeriod=1
+full2_ARGS := -GApBuild=0 -GPeriod=2
+ap1_ARGS   := -GApBuild=1 -GPeriod=1
+
+.PHONY: build-eq test-eq
+
+$(EQ_BUILD)/%/Vtb_eq: $(EQ_RTL) $(EQ_DIR)/tb_eq.sv
+	@mkdir -p $(EQ_BUILD)/$*
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  +incdir+$(RTL_DIR)/pkg --top-module tb_eq $($*_ARGS) -GCycles=$(EQ_CYCLES) \
+	  -CFLAGS -O1 --Mdir $(EQ_BUILD)/$* -o Vtb_eq $(EQ_RTL) $(EQ_DIR)/tb_eq.sv \
+	  > $(EQ_BUILD)/$*.build.log 2>&1 || { tail -20 $(EQ_BUILD)/$*.build.log; exit 1; }
+
+build-eq: $(addsuffix /Vtb_eq,$(addprefix $(EQ_BUILD)/,$(EQ_CONFIGS)))
+
+test-eq: build-eq
+	@status=0; \
+	  for config in $(EQ_CONFIGS); do \
+	    $(EQ_BUILD)/$$config/Vtb_eq > $(EQ_BUILD)/$$config.log 2>&1 || status=1; \
+	    grep '^tb_eq\|Error\|Fatal' $(EQ_BUILD)/$$config.log | head -12; \
+	  done; \
+	  exit $$status
