@@ -13,6 +13,8 @@ EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_w
            rx/dk_dfe_csa.sv rx/dk_dfe.sv)
 
 # build, period: the full build at 10G and 5G, the ap build at 5G
+# The start-up code of the ap build takes the compiler tens of minutes at
+# -O1, so it is compiled without optimization.
 EQ_CONFIGS := full1 full2 ap1
 full1_ARGS := -GApBuild=0 -GPeriod=1
 full2_ARGS := -GApBuild=0 -GPeriod=2
@@ -22,9 +24,10 @@ ap1_ARGS   := -GApBuild=1 -GPeriod=1
 
 $(EQ_BUILD)/%/Vtb_eq: $(EQ_RTL) $(EQ_DIR)/tb_eq.sv
 	@mkdir -p $(EQ_BUILD)/$*
+	OBJCACHE=$(shell command -v ccache) \
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  +incdir+$(RTL_DIR)/pkg --top-module tb_eq $($*_ARGS) -GCycles=$(EQ_CYCLES) \
-	  -CFLAGS -O1 --Mdir $(EQ_BUILD)/$* -o Vtb_eq $(EQ_RTL) $(EQ_DIR)/tb_eq.sv \
+	  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --Mdir $(EQ_BUILD)/$* -o Vtb_eq $(EQ_RTL) $(EQ_DIR)/tb_eq.sv \
 	  > $(EQ_BUILD)/$*.build.log 2>&1 || { tail -20 $(EQ_BUILD)/$*.build.log; exit 1; }
 
 build-eq: $(addsuffix /Vtb_eq,$(addprefix $(EQ_BUILD)/,$(EQ_CONFIGS)))
