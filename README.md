@@ -193,10 +193,10 @@ measured each figure is given.
 |------|-------|-------------------|------------|-------------|
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
-| `dk_ffe` (one pair, with its update logic) | 289,144 | +311 ps | step shift register to a coefficient register | `make syn-ffe` |
+| `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 363,068 | +322 ps | a preconditioner pass register through the next pass | `make syn-ffe` |
 | `dk_thp` (whole, four pairs, before the 16-bit look-ahead coefficients and the carry-save products, not run since) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
 | `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
-| `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
+| `dk_dfe` (with presets and the gain measure) | 57,749 | +566 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,892 | +277 ps | `tim_y_i` to the detector product register | `make syn-timing` |
 | `dk_super` (with the recovery part) | 14,400 | +814 ps | recovery configuration to the probation timer | `make syn-super` |
 | `dk_regs` | 10,647 | +1,377 ps | `mse_i` through the SNR margin to the read data register | `make syn-regs` |
