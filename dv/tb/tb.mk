@@ -82,7 +82,7 @@ define TB_MODEL_RULE
 $(TB_BUILD)/model/top_$(1)/Vtb: $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_DIR)/stub/verilated.h $(TB_DIR)/tb.mk
 	@mkdir -p $(TB_BUILD)/model/top_$(1)
 	$(TB_CXX) $(TB_OPT) -std=c++17 -DTB_MODEL_DUT -DTB_AP_BUILD=$(2) -I$(TB_DIR)/stub -I$(TB_DIR) \
-	  -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/include $(TB_SRCS) $(TB_MODEL_SRCS) -pthread -o $$@
+	  -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/dv/cov -I$(TB_ROOT)/include $(TB_SRCS) $(TB_MODEL_SRCS) -pthread -o $$@
 endef
 
 $(eval $(call TB_MODEL_RULE,full,0))
