@@ -120,7 +120,6 @@ bool AdaptRef::load(const std::string& file, std::string& error) {
     error = "cannot open the adaptive reference " + file;
     return false;
   }
-  bool have_settings = false;
   std::string line;
   while (std::getline(stream, line)) {
     std::istringstream in(line);
@@ -134,7 +133,6 @@ bool AdaptRef::load(const std::string& file, std::string& error) {
         in >> word;
         *f = static_cast<uint32_t>(std::strtoul(word.c_str(), nullptr, 0));
       }
-      have_settings = true;
     } else if (key == "ref") {
       AdaptCaseRef r;
       std::string build;
@@ -142,7 +140,13 @@ bool AdaptRef::load(const std::string& file, std::string& error) {
       in >> r.length >> r.rate >> build >> noise >> r.quiet >> r.train >> r.data;
       for (double& v : r.snr) in >> v;
       for (double& v : r.residual) in >> v;
-      in >> r.export_vector;
+      if (in.fail()) {
+        error = file + ": malformed 'ref' line";
+        return false;
+      }
+      for (double v; in >> v;) r.extra.push_back(v);
+      in.clear(in.eof() ? std::ios::eofbit : std::ios::failbit);
+      if (!r.extra.empty()) r.export_vector = static_cast<int64_t>(r.extra[0]);
       r.ap = build == "ap";
       r.noisy = noise == "noisy";
       cases.push_back(r);
@@ -160,8 +164,8 @@ bool AdaptRef::load(const std::string& file, std::string& error) {
       return false;
     }
   }
-  if (!have_settings || cases.empty()) {
-    error = file + ": no settings or no reference lines";
+  if (cases.empty()) {
+    error = file + ": no reference lines";
     return false;
   }
   return true;

@@ -53,6 +53,7 @@ struct AdaptCaseRef {
   std::array<double, kPairs> snr{};            // steady-state slicer SNR, dB
   std::array<double, kPairs> residual{};       // echo over echo and NEXT residual, dB
   int64_t export_vector = -1;                  // TRAIN vectors before the export
+  std::vector<double> extra;                   // the fields after the residual, by file
 };
 
 class Bench;

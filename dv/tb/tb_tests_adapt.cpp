@@ -5,12 +5,39 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <fstream>
+#include <sstream>
 
 #include "dk_regs.h"
 #include "tb_regmap.h"
 #include "tb_tests.h"
 
 namespace tb {
+
+// ============================================================================
+// Training registers and preset words
+// ============================================================================
+
+namespace train_reg {
+
+constexpr uint16_t kSchedTrain   = 0x0D8;
+constexpr uint16_t kGuardGain    = 0x0DC;
+constexpr uint16_t kGuardCtrl    = 0x0E0;
+constexpr uint16_t kGuardFailCnt = 0x0E4;
+constexpr uint16_t kRestartCnt   = 0x0E8;
+
+constexpr uint32_t kPresetEn = 1u << 4;
+constexpr uint32_t kFfePc    = 1u << 5;
+
+constexpr uint32_t kIrqRestart = 1u << 18;
+constexpr uint32_t kStatusFullRetrain = 1u << 8;
+
+constexpr int kPhaseTdfe = 7;
+
+constexpr uint32_t ffe_preset_word(int p, int k) { return 0x400u * p + 0x1E0 + k; }
+constexpr uint32_t dfe_preset_word(int p, int k) { return 0x400u * p + 0x340 + k; }
+
+}  // namespace train_reg
 
 // ============================================================================
 // Helpers
@@ -32,10 +59,14 @@ static int64_t sign_extend(uint32_t value, int width) {
   return static_cast<int64_t>(bits);
 }
 
-static AdaptRef load_adapt_ref(Bench& b) {
+// The long file holds the NumPy model's mean SNR over five data seeds with
+// DATA four times as long, and its lowest SNR per pair after the exports.
+static constexpr const char* kAdaptRefLong = "adapt_ref_long.txt";
+
+static AdaptRef load_adapt_ref(Bench& b, const std::string& name = "adapt_ref.txt") {
   AdaptRef ref;
   std::string error;
-  if (!ref.load(b.options.case_dir + "/adapt_ref.txt", error)) b.fail(error);
+  if (!ref.load(b.options.case_dir + "/" + name, error)) b.fail(error);
   return ref;
 }
 
@@ -54,25 +85,147 @@ static void program_settings(Bench& b, const AdaptSettings& s, uint32_t adapt_ct
   b.write(DK_REG_ADAPT_CTRL, adapt_ctrl);
 }
 
-static int super_phase(Bench& b) { return static_cast<int>(b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_PHASE_MASK); }
+static uint32_t super_status(Bench& b) { return b.read(DK_REG_SUPER_STATUS); }
+static int super_phase(Bench& b) { return static_cast<int>(super_status(b) & DK_SUPER_STATUS_PHASE_MASK); }
 
-// slicer SNR per pair over the DATA vectors of the receive record from first_slot on
-static std::array<double, kPairs> data_snr(Bench& b, int64_t first_slot, int64_t* vectors = nullptr) {
-  std::array<double, kPairs> acc{};
-  int64_t count = 0;
-  for (const RxRecord& r : b.rx) {
-    if (r.slot < first_slot || r.mode != kData) continue;
-    ++count;
-    for (int p = 0; p < kPairs; ++p)
-      for (int l = 0; l < kLanes; ++l) {
-        const double e = slice_data(r.soft[p][l]).error / 128.0;
-        acc[p] += e * e;
+// ============================================================================
+// Presets
+// ============================================================================
+
+// Preset words of one channel class as the preset file gives them: FFE taps
+// 0 to 23 (stored W, 28 bits) and DFE taps 1 to 48 (stored Bd, 24 bits).
+struct Preset {
+  bool pc = false;
+  std::array<std::array<uint32_t, 24>, kPairs> ffe{};
+  std::array<std::array<uint32_t, kThpTaps>, kPairs> dfe{};
+};
+
+static Preset load_preset(Bench& b, int length, int rate, bool late = false) {
+  const std::string file = b.options.case_dir + "/presets.txt";
+  std::ifstream stream(file);
+  if (!stream) b.fail("cannot open the preset file " + file);
+  const std::string want = std::to_string(length) + " " + rate_name(rate) + " " + (kApBuild ? "ap" : "full") + (late ? " late" : "");
+
+  Preset preset;
+  bool inside = false;
+  bool found = false;
+  std::array<int, kPairs> ffe_lines{};
+  std::array<int, kPairs> dfe_lines{};
+  std::string line;
+  while (std::getline(stream, line)) {
+    std::istringstream in(line);
+    std::string key;
+    if (!(in >> key) || key[0] == '#') continue;
+    if (key == "preset") {
+      std::vector<std::string> fields;
+      for (std::string f; in >> f;) fields.push_back(f);
+      if (fields.size() < 5 || fields[fields.size() - 2] != "pc") b.fail(file + ": malformed preset line '" + line + "'");
+      std::string name;
+      for (size_t i = 0; i + 2 < fields.size(); ++i) name += (i ? " " : "") + fields[i];
+      inside = name == want;
+      if (inside) {
+        if (found) b.fail(file + ": preset '" + want + "' given twice");
+        found = true;
+        preset.pc = fields.back() == "1";
       }
+      continue;
+    }
+    if (key != "ffe" && key != "dfe") b.fail(file + ": unknown item '" + key + "'");
+    if (!inside) continue;
+    int pair = -1;
+    in >> pair;
+    if (pair < 0 || pair >= kPairs) b.fail(file + ": pair out of range in '" + line + "'");
+    const bool ffe = key == "ffe";
+    const int count = ffe ? 24 : kThpTaps;
+    const uint32_t limit = ffe ? (1u << 28) : (1u << 24);
+    int taken = 0;
+    for (std::string word; in >> word; ++taken) {
+      const unsigned long value = std::stoul(word, nullptr, 16);
+      if (taken >= count || value >= limit) b.fail(file + ": word " + word + " out of range in preset '" + want + "'");
+      (ffe ? preset.ffe[pair][taken] : preset.dfe[pair][taken]) = static_cast<uint32_t>(value);
+    }
+    if (taken != count) b.fail(file + ": " + std::to_string(taken) + " words on a " + key + " line of preset '" + want + "'");
+    ++(ffe ? ffe_lines : dfe_lines)[pair];
   }
-  if (vectors) *vectors = count;
+  if (!found) b.fail(file + ": no preset '" + want + "'");
+  for (int p = 0; p < kPairs; ++p)
+    if (ffe_lines[p] != 1 || dfe_lines[p] != 1) b.fail(file + ": preset '" + want + "' lacks pair " + std::to_string(p));
+  return preset;
+}
+
+// Writes every preset word over the coefficient window and reads it back,
+// sign-extended like every other coefficient word.
+static void write_preset(Bench& b, const Preset& preset) {
+  for (int p = 0; p < kPairs; ++p) {
+    for (int k = 0; k < 24; ++k) b.coef_write(train_reg::ffe_preset_word(p, k), preset.ffe[p][k]);
+    for (int k = 1; k <= kThpTaps; ++k) b.coef_write(train_reg::dfe_preset_word(p, k), preset.dfe[p][k - 1]);
+  }
+  for (int p = 0; p < kPairs; ++p) {
+    for (int k = 0; k < 24; ++k) {
+      const uint32_t expect = static_cast<uint32_t>(sign_extend(preset.ffe[p][k], 28));
+      const uint32_t seen = b.coef_read(train_reg::ffe_preset_word(p, k));
+      b.check(seen == expect, "FFE preset pair " + std::to_string(p) + " tap " + std::to_string(k) + " read back " +
+                                  std::to_string(seen) + ", written " + std::to_string(expect));
+    }
+    for (int k = 1; k <= kThpTaps; ++k) {
+      const uint32_t expect = static_cast<uint32_t>(sign_extend(preset.dfe[p][k - 1], 24));
+      const uint32_t seen = b.coef_read(train_reg::dfe_preset_word(p, k));
+      b.check(seen == expect, "DFE preset pair " + std::to_string(p) + " tap " + std::to_string(k) + " read back " +
+                                  std::to_string(seen) + ", written " + std::to_string(expect));
+    }
+  }
+}
+
+static uint32_t preset_ctrl(const Preset& preset) {
+  return kAdaptAll | train_reg::kPresetEn | (preset.pc ? train_reg::kFfePc : 0u);
+}
+
+// ============================================================================
+// Steady state
+// ============================================================================
+
+// The slicer SNR of a pair over the window, with the standard deviation of
+// that estimate from the spread of its block means, and its change when the
+// older half of the window is left out.
+struct SteadySnr {
   std::array<double, kPairs> snr{};
-  for (int p = 0; p < kPairs; ++p) snr[p] = slicer_snr_db(acc[p] / std::max<int64_t>(1, count * kLanes));
-  return snr;
+  std::array<double, kPairs> sigma{};
+  std::array<double, kPairs> drift{};
+  int64_t vectors = 0;
+};
+
+static constexpr int kSnrBlocks = 16;
+
+static SteadySnr steady_snr(Bench& b, int64_t first_slot, const std::function<bool(int64_t slot)>& skip = nullptr) {
+  std::vector<std::array<double, kPairs>> power;
+  for (const RxRecord& r : b.rx) {
+    if (r.slot < first_slot || r.mode != kData || (skip && skip(r.slot))) continue;
+    std::array<double, kPairs> v{};
+    for (int p = 0; p < kPairs; ++p)
+      for (int l = 0; l < kLanes; ++l) v[p] += std::pow(slice_data(r.soft[p][l]).error / 128.0, 2) / kLanes;
+    power.push_back(v);
+  }
+  SteadySnr s;
+  s.vectors = static_cast<int64_t>(power.size());
+  if (s.vectors < kSnrBlocks) b.fail("only " + std::to_string(s.vectors) + " DATA vectors in the SNR window");
+  const size_t per = power.size() / kSnrBlocks;
+  for (int p = 0; p < kPairs; ++p) {
+    std::array<double, kSnrBlocks> block{};
+    for (int i = 0; i < kSnrBlocks; ++i) {
+      for (size_t j = i * per; j < (i + 1) * per; ++j) block[i] += power[j][p];
+      block[i] /= static_cast<double>(per);
+    }
+    double mean = 0.0;
+    for (double m : block) mean += m / kSnrBlocks;
+    double var = 0.0;
+    for (double m : block) var += (m - mean) * (m - mean) / (kSnrBlocks - 1);
+    double recent = 0.0;
+    for (int i = kSnrBlocks / 2; i < kSnrBlocks; ++i) recent += block[i] / (kSnrBlocks / 2);
+    s.snr[p] = slicer_snr_db(mean);
+    s.sigma[p] = 10.0 / std::log(10.0) * std::sqrt(var / kSnrBlocks) / std::max(mean, 1e-30);
+    s.drift[p] = slicer_snr_db(recent) - s.snr[p];
+  }
+  return s;
 }
 
 // symbol errors of DATA vectors from first_slot on against the partner's indices
@@ -143,28 +296,49 @@ static std::array<double, kPairs> canceller_residual_db(Bench& b, const std::arr
 }
 
 // ============================================================================
-// Convergence from zero through QUIET, TRAIN and DATA
+// Training from the presets through QUIET, TRAIN and DATA
 // ============================================================================
 
 struct AdaptRun {
   int64_t quiet = 0;
   int64_t train = 0;
   int64_t data = 0;
+  int64_t window = 0;         // DATA vectors of the SNR window, at the end of DATA
   uint32_t ctrl = 0;
   uint32_t tim_step = 0;
 };
 
 struct AdaptOutcome {
-  std::array<double, kPairs> snr{};
+  SteadySnr steady;
   int64_t export_vector = -1;
   int64_t data_first = 0;
+  int64_t window_first = 0;
   int64_t errors = 0;
   int64_t checked = 0;
+  bool saw_tdfe = false;
 };
 
-static AdaptOutcome link_up(Bench& b, const CaseFile& c, const AdaptSettings& s, const AdaptRun& run) {
+// DATA tracking settles within about 4,000 symbols of the DATA entry, and
+// the window estimate needs about 32,000 symbols per pair for a standard
+// deviation near 0.03 dB, so DATA runs at least that long even where the
+// NumPy model's run is shorter. The window is the longer of that and the
+// last quarter of DATA, the NumPy model's own window.
+static constexpr int64_t kSettleSymbols = 8192;
+static constexpr int64_t kWindowSymbols = 32768;
+
+static AdaptRun reference_run(const AdaptCaseRef& entry) {
+  AdaptRun run;
+  run.quiet = entry.quiet;
+  run.train = entry.train;
+  run.window = std::max(entry.data / 4, kWindowSymbols / kLanes);
+  run.data = std::max(entry.data, kSettleSymbols / kLanes + run.window);
+  return run;
+}
+
+static AdaptOutcome link_up(Bench& b, const CaseFile& c, const Preset& preset, const AdaptRun& run) {
   AdaptOutcome o;
-  program_settings(b, s, kAdaptAll);
+  write_preset(b, preset);
+  b.write(DK_REG_ADAPT_CTRL, preset_ctrl(preset));
   if (run.tim_step) {
     b.write(DK_REG_TIM_STEP, run.tim_step);
     b.write(DK_REG_COMMIT, 1);
@@ -185,21 +359,29 @@ static AdaptOutcome link_up(Bench& b, const CaseFile& c, const AdaptSettings& s,
   b.run_strobes(static_cast<uint64_t>(run.quiet));
   b.check(super_phase(b) == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
 
-  // TRAIN: partner PAM2, FFE, DFE and cancellers from the adjoint error
+  // TRAIN: partner PAM2, DFE alone in TDFE, then FFE, DFE and cancellers
   b.partner.set_mode(PartnerMode::kPam2);
   b.set_mode(kTrain);
   const int64_t train_start = b.adc_vectors;
   const int64_t poll = 1024;
   for (int64_t done = 0; done < run.train; done += poll) {
     b.run_strobes(static_cast<uint64_t>(std::min(poll, run.train - done)));
-    if (o.export_vector < 0 && (b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_DONE))
-      o.export_vector = b.adc_vectors - train_start;
+    const uint32_t status = super_status(b);
+    if ((status & DK_SUPER_STATUS_PHASE_MASK) == train_reg::kPhaseTdfe) o.saw_tdfe = true;
+    if (o.export_vector < 0 && (status & DK_SUPER_STATUS_DONE)) o.export_vector = b.adc_vectors - train_start;
   }
-  const uint32_t status = b.read(DK_REG_SUPER_STATUS);
+  const uint32_t status = super_status(b);
+  const uint32_t guard_fails = read_counter(b, train_reg::kGuardFailCnt);
+  const uint32_t restarts = read_counter(b, train_reg::kRestartCnt);
   b.figure("export_vector", static_cast<double>(o.export_vector), "vectors");
+  b.figure("guard_fail_cnt", guard_fails, "");
+  b.figure("restart_cnt", restarts, "");
+  b.check(o.saw_tdfe, "TDFE not seen in TRAIN with FFE_HOLD at its reset value");
   b.check(!(status & DK_SUPER_STATUS_ABORTED), "export aborted in TRAIN");
   b.check(status & DK_SUPER_STATUS_DONE, "no export within " + std::to_string(run.train) + " TRAIN vectors");
-  b.check(b.exports.complete(), "partner saw no complete export set");
+  b.check(b.exports.complete() == 1, std::to_string(b.exports.complete()) + " complete export sets, one expected");
+  b.check(guard_fails == 0, "GUARD_FAIL_CNT " + std::to_string(guard_fails) + " after training from the preset");
+  b.check(restarts == 0, "RESTART_CNT " + std::to_string(restarts) + " after training from the preset");
 
   // DATA: partner precodes with the exported set
   b.rx.clear();
@@ -209,42 +391,61 @@ static AdaptOutcome link_up(Bench& b, const CaseFile& c, const AdaptSettings& s,
   b.run_strobes(static_cast<uint64_t>(run.data));
   b.check(super_phase(b) == DK_PHASE_DTRK, "schedule not in DTRK in DATA");
 
-  // steady state over the last quarter
-  const int64_t tail = o.data_first + run.data * 3 / 4;
-  o.snr = data_snr(b, tail);
-  o.errors = data_errors(b, c.delay, tail, &o.checked);
+  // steady state over the window at the end of DATA
+  o.window_first = o.data_first + run.data - run.window;
+  o.steady = steady_snr(b, o.window_first);
+  o.errors = data_errors(b, c.delay, o.window_first, &o.checked);
   return o;
 }
 
-static void report_snr(Bench& b, const AdaptOutcome& o, const std::array<double, kPairs>& ref, bool check) {
+// The estimate must be settled and steady to 0.1 dB before it is held
+// against the reference: two standard deviations of the window estimate, and
+// its change when the older half of the window is left out, each at most
+// 0.1 dB.
+static void report_snr(Bench& b, const SteadySnr& s, const std::array<double, kPairs>& ref, bool check) {
+  b.figure("snr_window_vectors", static_cast<double>(s.vectors), "");
   for (int p = 0; p < kPairs; ++p) {
     const std::string tag = "pair" + std::to_string(p);
-    b.figure("snr_" + tag, o.snr[p], "dB");
+    b.figure("snr_" + tag, s.snr[p], "dB");
     b.figure("snr_ref_" + tag, ref[p], "dB");
-    b.figure("snr_gap_" + tag, o.snr[p] - ref[p], "dB");
+    b.figure("snr_gap_" + tag, s.snr[p] - ref[p], "dB");
+    b.figure("snr_sigma_" + tag, s.sigma[p], "dB");
+    b.figure("snr_drift_" + tag, s.drift[p], "dB");
   }
+  double worst = 0.0;
+  for (int p = 0; p < kPairs; ++p)
+    if (std::fabs(s.snr[p] - ref[p]) > std::fabs(worst)) worst = s.snr[p] - ref[p];
+  b.figure("snr_gap_worst", worst, "dB");
   if (!check) return;
   for (int p = 0; p < kPairs; ++p) {
+    char text[200];
+    std::snprintf(text, sizeof text, "pair %d SNR estimate not steady: standard deviation %.3f dB, drift %.3f dB over the window",
+                  p, s.sigma[p], s.drift[p]);
+    b.check(2.0 * s.sigma[p] <= 0.1 && std::fabs(s.drift[p]) <= 0.1, text);
+  }
+  for (int p = 0; p < kPairs; ++p) {
     char text[160];
-    std::snprintf(text, sizeof text, "pair %d slicer SNR %.2f dB, NumPy reference %.2f dB, gap above 0.5 dB", p, o.snr[p], ref[p]);
-    b.check(std::fabs(o.snr[p] - ref[p]) <= 0.5, text);
+    std::snprintf(text, sizeof text, "pair %d slicer SNR %.2f dB, NumPy reference %.2f dB, gap above 0.5 dB", p, s.snr[p], ref[p]);
+    b.check(std::fabs(s.snr[p] - ref[p]) <= 0.5, text);
   }
 }
 
+// In make test-long each seed is held against the NumPy mean over its seeds,
+// and the runner reports the worst and the mean of the design's seeds.
 static void adapt_run(Bench& b, int length, int rate, bool noisy) {
-  const AdaptRef ref = load_adapt_ref(b);
+  const AdaptRef ref = b.options.long_run ? load_adapt_ref(b, kAdaptRefLong) : load_adapt_ref(b);
   const CaseFile c = load_case(b, length, rate);
   const AdaptCaseRef& entry = ref.find(b, length, rate_name(rate), kApBuild, noisy);
+  const Preset preset = load_preset(b, length, rate);
   bring_up(b, rate);
   use_channel(b, c, noisy);
 
-  AdaptRun run;
-  run.quiet = entry.quiet;
-  run.train = entry.train;
-  run.data = entry.data;
-  if (b.options.long_run) run.data *= 4;
-  const AdaptOutcome o = link_up(b, c, ref.settings, run);
-  report_snr(b, o, entry.snr, true);
+  const AdaptOutcome o = link_up(b, c, preset, reference_run(entry));
+  if (b.options.long_run) {
+    b.check(entry.extra.size() >= 6, std::string(kAdaptRefLong) + " lacks the lowest SNR of the seeds");
+    for (int p = 0; p < kPairs; ++p) b.figure("snr_ref_worst_pair" + std::to_string(p), entry.extra[2 + p], "dB");
+  }
+  report_snr(b, o.steady, entry.snr, true);
   b.figure("symbols_checked", static_cast<double>(o.checked), "");
   b.figure("symbol_errors", static_cast<double>(o.errors), "");
   if (!noisy) b.check(o.errors == 0, std::to_string(o.errors) + " symbol errors at steady state on a noise-free channel");
@@ -278,6 +479,252 @@ ADAPT_TEST(30, k2G5, 2g5)
 ADAPT_TEST(55, k2G5, 2g5)
 ADAPT_TEST(100, k2G5, 2g5)
 
+// ============================================================================
+// Export guard and training limit
+// ============================================================================
+
+// Port activity of a training run that must not export: every rise of irq_o
+// with only RESTART enabled (the bit is cleared after each one), the first
+// full-retrain request and any export word.
+struct RestartLog {
+  std::vector<uint64_t> restarts;   // strobe count at each rise of irq_o
+  int64_t full_retrain = -1;        // strobe count at the rise of full_retrain_o
+  int64_t export_cycle = -1;
+};
+
+static void log_restarts(Bench& b, RestartLog& log) {
+  bool irq = false;
+  b.hook = [&log, irq](Bench& bench) mutable {
+    if (bench.out.irq && !irq) log.restarts.push_back(bench.strobes);
+    irq = bench.out.irq;
+    if (bench.out.full_retrain && log.full_retrain < 0) log.full_retrain = static_cast<int64_t>(bench.strobes);
+    if (bench.out.ex_valid && log.export_cycle < 0) log.export_cycle = static_cast<int64_t>(bench.cycle);
+  };
+}
+
+struct TrainConfig {
+  uint32_t holdoff = 0;
+  uint32_t t_settle = 0;
+  uint32_t ffe_hold = 0;
+  uint32_t train_limit = 0;
+  uint32_t restart_limit = 0;
+  uint32_t anneal_steps = 0;      // FFE_FLOOR - FFE_START
+  uint32_t anneal = 0;
+  uint32_t dwell = 0;
+
+  // strobes from a TSET entry to the first strobe at which the trigger can hold
+  uint64_t to_trigger() const { return t_settle + ffe_hold + uint64_t(anneal_steps) * anneal + dwell; }
+};
+
+static TrainConfig read_train_config(Bench& b) {
+  TrainConfig t;
+  t.holdoff = b.read(DK_REG_SCHED_HOLD) & 0xFFFF;
+  t.t_settle = b.read(DK_REG_SCHED_SETTLE) >> 16;
+  const uint32_t train = b.read(train_reg::kSchedTrain);
+  t.ffe_hold = train & 0xFFFF;
+  t.train_limit = train >> 16;
+  t.restart_limit = (b.read(train_reg::kGuardCtrl) >> 8) & 0xF;
+  const uint32_t ffe_step = b.read(DK_REG_FFE_STEP);
+  const uint32_t start = ffe_step & 0x1F;
+  const uint32_t floor = (ffe_step >> 8) & 0x1F;
+  t.anneal_steps = floor > start ? floor - start : 0;
+  t.anneal = b.read(DK_REG_SCHED_HOLD) >> 16;
+  t.dwell = b.read(DK_REG_EXPORT_DWELL) & 0xFFFF;
+  return t;
+}
+
+// The preset start is taken at the end of TSET, and the FFE does not adapt
+// in TDFE, so in TDFE its taps 5 to 7 of every pair equal the preset words.
+static void check_preset_start(Bench& b, const Preset& preset, const std::string& when) {
+  const uint64_t end = b.strobes + 4096;
+  while (super_phase(b) != train_reg::kPhaseTdfe) {
+    b.check(b.strobes < end, when + ": TDFE not entered");
+    b.run_strobes(16);
+  }
+  for (int p = 0; p < kPairs; ++p)
+    for (int k = 5; k <= 7; ++k) {
+      const uint32_t seen = b.coef_read(reg::ffe_word(p, k));
+      b.check(seen == static_cast<uint32_t>(sign_extend(preset.ffe[p][k], 28)),
+              when + ": FFE tap " + std::to_string(k) + " of pair " + std::to_string(p) + " is " + std::to_string(seen) +
+                  " in TDFE, not its preset");
+    }
+  b.check(super_phase(b) == train_reg::kPhaseTdfe, when + ": TDFE left while the FFE taps were read");
+}
+
+// Runs TRAIN until full_retrain_o rises, checking every restart as it comes:
+// the phase is back in TSET, RESTART_CNT counts it, GUARD_FAIL_CNT counts the
+// guard's rejections, the RESTART bit is set, the next TDFE starts from the
+// presets, and no word is exported.
+static void train_until_full_retrain(Bench& b, const Preset& preset, const TrainConfig& t, RestartLog& log,
+                                     bool guard, uint64_t trial_bound) {
+  b.write(DK_REG_IRQ_STATUS, 0xFFFFFFFF);
+  b.write(DK_REG_IRQ_ENABLE, train_reg::kIrqRestart);
+  b.partner.set_mode(PartnerMode::kPam2);
+  b.set_mode(kTrain);
+  const uint64_t train_first = b.strobes;
+  const uint64_t bound = (t.restart_limit + 1) * trial_bound;
+  check_preset_start(b, preset, "first TDFE");
+  size_t seen = 0;
+  while (log.full_retrain < 0) {
+    b.check(b.strobes - train_first < bound, "no full-retrain request within " + std::to_string(bound) + " TRAIN strobes");
+    b.run_strobes(32);
+    if (log.restarts.size() == seen) continue;
+    b.check(log.restarts.size() == seen + 1, "two restarts within 32 strobes");
+    ++seen;
+    const std::string tag = "restart " + std::to_string(seen);
+    const uint32_t status = super_status(b);
+    const uint32_t restarts = read_counter(b, train_reg::kRestartCnt);
+    const uint32_t fails = read_counter(b, train_reg::kGuardFailCnt);
+    const uint32_t irq = b.read(DK_REG_IRQ_STATUS);
+    b.check((status & DK_SUPER_STATUS_PHASE_MASK) == DK_PHASE_TSET,
+            tag + ": phase " + std::to_string(status & DK_SUPER_STATUS_PHASE_MASK) + ", TSET expected");
+    b.check(!(status & (DK_SUPER_STATUS_DONE | DK_SUPER_STATUS_ACTIVE)), tag + ": SUPER_STATUS shows an export");
+    b.check(restarts == seen, tag + ": RESTART_CNT " + std::to_string(restarts));
+    b.check(fails == (guard ? seen : 0u), tag + ": GUARD_FAIL_CNT " + std::to_string(fails));
+    b.check(irq & train_reg::kIrqRestart, tag + ": RESTART interrupt bit clear");
+    b.check(!(b.read(DK_REG_STATUS) & train_reg::kStatusFullRetrain), tag + ": full-retrain request raised");
+    b.write(DK_REG_IRQ_STATUS, train_reg::kIrqRestart);
+    check_preset_start(b, preset, tag);
+  }
+  b.figure("restarts", static_cast<double>(log.restarts.size()), "");
+  b.figure("full_retrain_strobe", static_cast<double>(log.full_retrain - static_cast<int64_t>(train_first)), "strobes");
+  b.check(log.restarts.size() == t.restart_limit, std::to_string(log.restarts.size()) +
+                                                       " restarts before the full-retrain request, RESTART_LIMIT " +
+                                                       std::to_string(t.restart_limit));
+}
+
+// After the full-retrain request the schedule stays in TADP and exports
+// nothing, for at least one more trial length.
+static void check_after_full_retrain(Bench& b, const TrainConfig& t, const RestartLog& log, bool guard, uint64_t trial_bound) {
+  const uint32_t fails = read_counter(b, train_reg::kGuardFailCnt);
+  b.check(b.read(DK_REG_STATUS) & train_reg::kStatusFullRetrain, "STATUS shows no full-retrain request");
+  b.check(b.read(DK_REG_IRQ_STATUS) & DK_IRQ_FULL_RETRAIN, "FULL_RETRAIN interrupt bit clear");
+  b.check(read_counter(b, DK_REG_FULL_RETRAIN_CNT) == 1, "FULL_RETRAIN_CNT is not 1");
+  b.check(read_counter(b, train_reg::kRestartCnt) == t.restart_limit, "RESTART_CNT moved past RESTART_LIMIT");
+  b.check(fails == (guard ? t.restart_limit + 1 : 0u), "GUARD_FAIL_CNT " + std::to_string(fails) + " at the full-retrain request");
+
+  b.run_strobes(trial_bound);
+  const uint32_t status = super_status(b);
+  b.check((status & DK_SUPER_STATUS_PHASE_MASK) == DK_PHASE_TADP, "phase " + std::to_string(status & DK_SUPER_STATUS_PHASE_MASK) +
+                                                                     " after the full-retrain request, TADP expected");
+  b.check(b.out.full_retrain, "full_retrain_o fell in TRAIN");
+  b.check(log.restarts.size() == t.restart_limit, "a restart after the full-retrain request");
+  b.check(read_counter(b, train_reg::kRestartCnt) == t.restart_limit, "RESTART_CNT moved after the full-retrain request");
+  b.check(log.export_cycle < 0, "export word on the port at cycle " + std::to_string(log.export_cycle));
+  b.check(b.exports.words() == 0, "the partner received export words");
+  b.check(!(status & (DK_SUPER_STATUS_DONE | DK_SUPER_STATUS_ACTIVE)), "SUPER_STATUS shows an export");
+}
+
+// The one-symbol-late preset of the 55 m 10G channel leads TRAIN into the
+// DFE's second stable state, decisions one symbol late with the FFE main tap
+// after the cursor. The MSE trigger holds there, and the guard must reject
+// every such set until the restart limit raises the full-retrain request.
+TB_TEST(adapt_guard_late) {
+  const AdaptRef ref = load_adapt_ref(b);
+  const CaseFile c = load_case(b, 55, k10G);
+  const AdaptCaseRef& entry = ref.find(b, 55, "10g", false, false);
+  const Preset late = load_preset(b, 55, k10G, true);
+  bring_up(b, k10G);
+  use_channel(b, c, false);
+  const TrainConfig t = read_train_config(b);
+  b.check(t.restart_limit > 0, "RESTART_LIMIT is 0 at reset");
+
+  write_preset(b, late);
+  b.write(DK_REG_ADAPT_CTRL, preset_ctrl(late));
+  b.load_taps(c.thp);
+  b.load_wait();
+  b.tx_live_taps = c.thp;
+  b.tx_check = true;
+  RestartLog log;
+  log_restarts(b, log);
+
+  b.partner.set_mode(PartnerMode::kSilent);
+  b.set_mode(kQuiet);
+  b.run_strobes(static_cast<uint64_t>(entry.quiet));
+  b.check(super_phase(b) == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
+
+  // the trigger holds a few hundred strobes after the dwell at the earliest
+  const uint64_t trial_bound = t.to_trigger() * 3 / 2;
+  train_until_full_retrain(b, late, t, log, true, trial_bound);
+
+  // the lock the guard rejected: main FFE tap after the cursor on every pair
+  for (int p = 0; p < kPairs; ++p) {
+    int main_tap = 0;
+    int64_t largest = -1;
+    for (int k = 0; k < 24; ++k) {
+      const int64_t v = std::llabs(sign_extend(b.coef_read(reg::ffe_word(p, k)), 28) >> 8);
+      if (v > largest) {
+        largest = v;
+        main_tap = k;
+      }
+    }
+    const uint32_t mse = b.read(reg::pair_base(p) + reg::kMse) & 0xFFFFFF;
+    b.figure("main_tap_pair" + std::to_string(p), main_tap, "");
+    b.figure("b1_pair" + std::to_string(p), (sign_extend(b.coef_read(dfe_word(p, 1)), 24) >> 8) / 8192.0, "");
+    b.figure("mse_pair" + std::to_string(p), mse, "2^-14 level^2");
+    b.check(main_tap == 7, "pair " + std::to_string(p) + " main FFE tap " + std::to_string(main_tap) + ", the late lock has 7");
+  }
+  check_after_full_retrain(b, t, log, true, trial_bound);
+}
+
+// TRAIN_LIMIT is programmed to 40 (10,240 strobes), because from its reset
+// value a correct preset exports before the limit. At 40 every trial ends
+// 2,048 strobes into TADP, long before an export is possible, so each trial
+// restarts on the limit alone. After the stop, QUIET drops the full-retrain
+// request, and the next TRAIN restarts again instead of stopping, because the
+// restart count begins anew at the TRAIN entry.
+TB_TEST(adapt_train_limit) {
+  const int rate = kApBuild ? k5G : k10G;
+  const AdaptRef ref = load_adapt_ref(b);
+  const CaseFile c = load_case(b, 30, rate);
+  const AdaptCaseRef& entry = ref.find(b, 30, rate_name(rate), kApBuild, false);
+  const Preset preset = load_preset(b, 30, rate);
+  bring_up(b, rate);
+  use_channel(b, c, false);
+  const uint32_t limit = 40;
+  const uint32_t train = b.read(train_reg::kSchedTrain);
+  b.write(train_reg::kSchedTrain, (train & 0xFFFF) | (limit << 16));
+  const TrainConfig t = read_train_config(b);
+  b.check(t.restart_limit > 0, "RESTART_LIMIT is 0 at reset");
+  b.check(t.ffe_hold < limit * 256, "FFE_HOLD at reset outlasts the training limit");
+
+  write_preset(b, preset);
+  b.write(DK_REG_ADAPT_CTRL, preset_ctrl(preset));
+  b.load_taps(c.thp);
+  b.load_wait();
+  b.tx_live_taps = c.thp;
+  b.tx_check = true;
+  RestartLog log;
+  log_restarts(b, log);
+
+  b.partner.set_mode(PartnerMode::kSilent);
+  b.set_mode(kQuiet);
+  b.run_strobes(static_cast<uint64_t>(entry.quiet));
+
+  const uint64_t trial = t.t_settle + limit * 256;
+  train_until_full_retrain(b, preset, t, log, false, trial + t.holdoff + 64);
+  for (size_t i = 1; i < log.restarts.size(); ++i)
+    b.check(log.restarts[i] - log.restarts[i - 1] == trial, "restart " + std::to_string(i + 1) + " came " +
+                                                               std::to_string(log.restarts[i] - log.restarts[i - 1]) +
+                                                               " strobes after the one before, T_SETTLE + TRAIN_LIMIT * 256 = " +
+                                                               std::to_string(trial));
+  check_after_full_retrain(b, t, log, false, trial);
+
+  b.partner.set_mode(PartnerMode::kSilent);
+  b.set_mode(kQuiet);
+  b.run_strobes(1024);
+  b.check(!b.out.full_retrain, "full_retrain_o still high in QUIET");
+  b.write(DK_REG_IRQ_STATUS, 0xFFFFFFFF);
+  const size_t before = log.restarts.size();
+  b.partner.set_mode(PartnerMode::kPam2);
+  b.set_mode(kTrain);
+  b.run_strobes(t.holdoff + trial + 64);
+  b.check(log.restarts.size() == before + 1, "no restart in the TRAIN after the stop");
+  b.check(read_counter(b, train_reg::kRestartCnt) == t.restart_limit + 1, "RESTART_CNT did not count the restart after the stop");
+  b.check(!(b.read(DK_REG_STATUS) & train_reg::kStatusFullRetrain), "full-retrain request raised by the first restart of a new TRAIN");
+  b.check(log.export_cycle < 0, "export word on the port at cycle " + std::to_string(log.export_cycle));
+}
+
 }  // namespace tb
 
 namespace tb {
@@ -286,7 +733,8 @@ namespace tb {
 // Impulse bursts during adaptation
 // ============================================================================
 
-// The 100 m channel at 2.5G converges in both builds. Bursts of 700 LSB clip the ADC, so their vectors are flagged whatever the
+// Training from the preset of the 100 m channel at 2.5G, with bursts of
+// 700 LSB that clip the ADC, so their vectors are flagged whatever the
 // impulse threshold. Any update that took a burst sample would throw the
 // coefficients far off, and the SNR and residual would show it.
 TB_TEST(adapt_impulse) {
@@ -307,27 +755,13 @@ TB_TEST(adapt_impulse) {
     return (n / period) % 2 ? 700.0 : -700.0;
   };
 
-  AdaptRun run;
-  run.quiet = entry.quiet;
-  run.train = entry.train;
-  run.data = entry.data;
-  const AdaptOutcome o = link_up(b, c, ref.settings, run);
+  const AdaptOutcome o = link_up(b, c, load_preset(b, 100, k2G5), reference_run(entry));
 
   // SNR over the unflagged DATA vectors only
-  std::array<double, kPairs> acc{};
-  int64_t count = 0;
   const int64_t hold = 64 + 48;
-  for (const RxRecord& r : b.rx) {
-    if (r.mode != kData || r.slot < o.data_first + run.data * 3 / 4) continue;
-    const int64_t n = r.slot * kLanes;
-    const int64_t since = n % period;
-    if (since < length + hold * kLanes + 64) continue;
-    ++count;
-    for (int p = 0; p < kPairs; ++p)
-      for (int l = 0; l < kLanes; ++l) acc[p] += std::pow(slice_data(r.soft[p][l]).error / 128.0, 2);
-  }
-  AdaptOutcome clean = o;
-  for (int p = 0; p < kPairs; ++p) clean.snr[p] = slicer_snr_db(acc[p] / std::max<int64_t>(1, count * kLanes));
+  const SteadySnr clean = steady_snr(b, o.window_first, [&](int64_t slot) {
+    return (slot * kLanes) % period < length + hold * kLanes + 64;
+  });
   b.figure("bursts", static_cast<double>(bursts), "");
   b.check(bursts > 10, "too few bursts reached the ADC");
   b.check(read_counter(b, reg::pair_base(0) + reg::kClipCnt) > 0, "no clipped vector counted");
@@ -583,20 +1017,22 @@ static std::array<double, kPairs> canceller_norm_db(Bench& b) {
 // case. The cancellers converge from zero in QUIET, and the schedule then
 // runs DATA with every update enabled.
 //
-// CANC_D is 11, not the reference 13, because an update on the plain slicer
+// CANC_D is 11, not its reset value 13, because an update on the plain slicer
 // error grows too slowly at 13 to fail these checks within a million vectors.
 // At 11 such an update loses 8 to 20 dB of residual over this run in the
-// NumPy model.
+// NumPy model. Every other register keeps its reset value.
 TB_TEST(adapt_drift) {
-  const AdaptRef ref = load_adapt_ref(b);
   CaseFile c;
   std::string error;
   if (!c.load(b.options.case_dir + "/ch_30m_10g_late.txt", error)) b.fail(error);
   bring_up(b, k10G);
   use_channel(b, c, false);
-  AdaptSettings settings = ref.settings;
-  settings.canc_step = (settings.canc_step & ~DK_CANC_STEP_D_MASK) | (11u << DK_CANC_STEP_D_SHIFT);
-  program_settings(b, settings, kAdaptAll);
+  const uint32_t canc_step = (b.read(DK_REG_CANC_STEP) & ~DK_CANC_STEP_D_MASK) | (11u << DK_CANC_STEP_D_SHIFT);
+  b.write(DK_REG_CANC_STEP, canc_step);
+  b.write(DK_REG_COMMIT, 1);
+  b.run(8);
+  b.expect_read(DK_REG_CANC_STEP_LIVE, canc_step, "CANC_STEP_LIVE after the commit");
+  b.write(DK_REG_ADAPT_CTRL, kAdaptAll);
 
   // FFE and precoders from the case
   std::vector<std::pair<uint32_t, uint32_t>> ffe_words;
@@ -623,7 +1059,7 @@ TB_TEST(adapt_drift) {
   b.partner.set_mode(PartnerMode::kData);
   b.run_strobes(16000);
   b.check(super_phase(b) == DK_PHASE_DTRK, "schedule not in DTRK in DATA");
-  const auto snr_start = data_snr(b, b.adc_vectors - 4000);
+  const auto snr_start = steady_snr(b, b.adc_vectors - 4000).snr;
   b.write(DK_REG_ADAPT_CTRL, 0);
   const auto ffe_start = read_ffe(b);
   const auto resid_start = canceller_residual_db(b, {0, 0, 0, 0});
@@ -635,7 +1071,7 @@ TB_TEST(adapt_drift) {
   const int64_t first = b.adc_vectors;
   b.run_strobes(b.options.long_run ? 1000000 : 100000);
   const int64_t vectors = b.adc_vectors - first;
-  const auto snr_end = data_snr(b, b.adc_vectors - 4000);
+  const auto snr_end = steady_snr(b, b.adc_vectors - 4000).snr;
   int64_t checked = 0;
   const int64_t errors = data_errors(b, c.delay, first, &checked);
   b.write(DK_REG_ADAPT_CTRL, 0);
@@ -680,17 +1116,15 @@ TB_TEST(adapt_wander) {
   CaseFile c;
   const AdaptCaseRef& entry = link_case(b, ref, 30, k10G, c);
   b.in.master = true;
-  AdaptRun run;
-  run.quiet = entry.quiet;
-  run.train = entry.train;
-  run.data = entry.data;
+  const Preset preset = load_preset(b, 30, k10G);
+  AdaptRun run = reference_run(entry);
   run.ctrl = reg::kCtrlTim;
   run.tim_step = kTimStepAdapt;
-  link_up(b, c, ref.settings, run);
+  link_up(b, c, preset, run);
 
   b.write(DK_REG_ADAPT_CTRL, 0);
   const auto ffe_start = read_ffe(b);
-  b.write(DK_REG_ADAPT_CTRL, kAdaptAll);
+  b.write(DK_REG_ADAPT_CTRL, preset_ctrl(preset));
 
   // the gains of the DATA timing tests, which track this wander with the FFE fixed
   b.write(DK_REG_TIM_STEP, kTimStepData);
@@ -744,21 +1178,20 @@ TB_TEST(adapt_wander) {
 // Timing loop closed during adaptation
 // ============================================================================
 
-// The loop is enabled before QUIET and the schedule releases it at the end of
-// the FFE anneal in TRAIN. The slicer SNR is held against the NumPy
-// model run at the phase the loop settles on, interpolated in its table.
+// The loop is enabled before QUIET, and with the preset start the schedule
+// releases it at the TDFE entry. TIM_STEP is programmed to the loop shifts
+// that the Interface Specification gives for training with presets. The
+// slicer SNR is held against the NumPy model run at the phase the loop
+// settles on, interpolated in its table.
 TB_TEST(adapt_timing) {
   const AdaptRef ref = load_adapt_ref(b);
   CaseFile c;
   const AdaptCaseRef& entry = link_case(b, ref, 30, k10G, c);
   b.in.master = true;
-  AdaptRun run;
-  run.quiet = entry.quiet;
-  run.train = entry.train;
-  run.data = entry.data;
+  AdaptRun run = reference_run(entry);
   run.ctrl = reg::kCtrlTim;
   run.tim_step = kTimStepAdapt;
-  const AdaptOutcome o = link_up(b, c, ref.settings, run);
+  const AdaptOutcome o = link_up(b, c, load_preset(b, 30, k10G), run);
 
   std::array<double, kPairs> target{};
   for (int p = 0; p < kPairs; ++p) {
@@ -775,7 +1208,7 @@ TB_TEST(adapt_timing) {
       break;
     }
   }
-  report_snr(b, o, target, true);
+  report_snr(b, o.steady, target, true);
 }
 
 }  // namespace tb

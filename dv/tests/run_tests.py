@@ -19,21 +19,26 @@ KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 # Test list: name, build, seed, timeout in seconds, longer run
 # ============================================================================
 
-# Adaptation from zero runs in make test on one channel length per rate and
-# build. The other lengths run in make test-long, both at the length of
-# make test and longer.
+# Training from the presets runs in make test on one channel length per rate
+# and build, with one data seed. The other lengths run in make test-long at
+# the length of make test, and every case runs there with DATA four times as
+# long on the data seeds of the NumPy model's long reference.
 ADAPT_KEPT = {("full", "10g"): 30, ("full", "5g"): 55, ("full", "2g5"): 100, ("ap", "5g"): 30, ("ap", "2g5"): 100}
+ADAPT_SEEDS = (1, 2, 3, 4, 5)
 
 
 def test_list(long_run=False):
     tests = []
 
-    def add(name, build="full", seed=1, timeout=300, long_only=False, moved=False):
+    def add(name, build="full", seed=1, timeout=300, long_only=False, moved=False, seeds=()):
         if (long_only or moved) and not long_run:
             return
-        tests.append((name, build, seed, timeout, long_run))
+        if seeds and long_run:
+            tests.extend((name, build, s, timeout, True, f"{name}.seed{s}") for s in seeds)
+        else:
+            tests.append((name, build, seed, timeout, long_run, name))
         if moved:
-            tests.append((name, build, seed, timeout, False))
+            tests.append((name, build, seed, timeout, False, name + ".short"))
 
     for length in (30, 55, 100):
         add(f"data_{length}m_10g", seed=10 + length)
@@ -115,7 +120,7 @@ def test_list(long_run=False):
     for name in ("init_bus_collision", "timing_bus_collision", "thp_bus_load_collision"):
         add(name, seed=25)
 
-    # adaptation from zero at every length, rate and build
+    # training from the presets at every length, rate and build
     for build, rates in (("full", ("10g", "5g", "2g5")), ("ap", ("5g", "2g5"))):
         for length in (30, 55, 100):
             for rate in rates:
@@ -123,7 +128,11 @@ def test_list(long_run=False):
                 timeout = 1200 if rate == "2g5" else 600
                 for noise in ("", "_noisy"):
                     add(f"adapt_{length}m_{rate}{noise}{suffix}", build=build, seed=length + 13,
-                        timeout=timeout, moved=ADAPT_KEPT[(build, rate)] != length)
+                        timeout=timeout, moved=ADAPT_KEPT[(build, rate)] != length, seeds=ADAPT_SEEDS)
+    # export guard on the one-symbol-late lock, and the training limit
+    add("adapt_guard_late", seed=15, timeout=1200)
+    add("adapt_train_limit", seed=15)
+    add("adapt_train_limit_ap", build="ap", seed=15)
     for name in ("adapt_impulse", "adapt_dfe_boundary", "adapt_rate_change"):
         add(name, seed=12, timeout=900)
         add(name + "_ap", build="ap", seed=12, timeout=900)
@@ -170,8 +179,7 @@ def run_timed(cmd, timeout):
 
 
 def run_one(build_dir, test, long_run):
-    name, build, seed, timeout, longer = test
-    label = name if longer == long_run else name + ".short"
+    name, build, seed, timeout, longer, label = test
     exe = os.path.join(build_dir, f"top_{build}", "Vtb")
     if longer:
         timeout *= 10
@@ -226,6 +234,7 @@ def main():
     passed = failed = xfail = 0
     cpu_total = 0.0
     figure_lines = []
+    seed_figures = {}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, args.build_dir, t, args.long) for t in tests]
         for future in futures:
@@ -249,11 +258,24 @@ def main():
                 line += f"  {reason}"
             print(line, flush=True)
             figure_lines += [f"  {args.target:<10} {fig}" for fig in figures]
+            if ".seed" in label:
+                for fig in figures:
+                    _, key, value = fig.split()[:3]
+                    seed_figures.setdefault((name, key), []).append(float(value))
 
     print()
     print("Measured figures (make target, test, figure, value, unit)")
     for line in figure_lines:
         print(line)
+    if seed_figures:
+        print()
+        print("Over the data seeds (make target, test, figure, worst, mean, seeds)")
+        for (name, key), values in sorted(seed_figures.items()):
+            if key.startswith("snr_pair") or key == "symbol_errors":
+                worst = max(values) if key == "symbol_errors" else min(values)
+                mean = sum(values) / len(values)
+                print(f"  {args.target:<10} {name} {key} {worst:.2f} {mean:.2f} {len(values)}")
+
     print()
     print(f"{xfail} known failures")
     print(f"{cpu_total / 60:.1f} CPU minutes in {len(tests)} tests")
