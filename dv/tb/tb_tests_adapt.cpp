@@ -318,19 +318,21 @@ struct AdaptOutcome {
   bool saw_tdfe = false;
 };
 
-// DATA tracking settles within about 4,000 symbols of the DATA entry, and
-// the window estimate needs about 32,000 symbols per pair for a standard
-// deviation near 0.03 dB, so DATA runs at least that long even where the
-// NumPy model's run is shorter. The window is the longer of that and the
-// last quarter of DATA, the NumPy model's own window.
+// The mode lengths and the SNR window (the last DATA vectors) of the NumPy
+// model's run. DATA tracking settles within about 4,000 symbols of the DATA
+// entry, and the window estimate needs about 32,000 symbols per pair for a
+// standard deviation near 0.03 dB, so the window is never shorter than that
+// and DATA never shorter than the settling and the window.
 static constexpr int64_t kSettleSymbols = 8192;
 static constexpr int64_t kWindowSymbols = 32768;
 
-static AdaptRun reference_run(const AdaptCaseRef& entry) {
+static AdaptRun reference_run(const AdaptCaseRef& entry, bool long_file = false) {
+  const size_t column = long_file ? 9 : 3;
   AdaptRun run;
   run.quiet = entry.quiet;
   run.train = entry.train;
-  run.window = std::max(entry.data / 4, kWindowSymbols / kLanes);
+  run.window = entry.extra.size() > column ? static_cast<int64_t>(entry.extra[column]) : entry.data / 4;
+  run.window = std::max(run.window, kWindowSymbols / kLanes);
   run.data = std::max(entry.data, kSettleSymbols / kLanes + run.window);
   return run;
 }
@@ -440,7 +442,7 @@ static void adapt_run(Bench& b, int length, int rate, bool noisy) {
   bring_up(b, rate);
   use_channel(b, c, noisy);
 
-  const AdaptOutcome o = link_up(b, c, preset, reference_run(entry));
+  const AdaptOutcome o = link_up(b, c, preset, reference_run(entry, b.options.long_run));
   if (b.options.long_run) {
     b.check(entry.extra.size() >= 6, std::string(kAdaptRefLong) + " lacks the lowest SNR of the seeds");
     for (int p = 0; p < kPairs; ++p) b.figure("snr_ref_worst_pair" + std::to_string(p), entry.extra[2 + p], "dB");

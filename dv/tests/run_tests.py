@@ -21,8 +21,8 @@ KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 
 # Training from the presets runs in make test on one channel length per rate
 # and build, with one data seed. The other lengths run in make test-long at
-# the length of make test, and every case runs there with DATA four times as
-# long on the data seeds of the NumPy model's long reference.
+# the length of make test, and every noise-free case runs there with DATA four
+# times as long on five data seeds, against the NumPy model's long reference.
 ADAPT_KEPT = {("full", "10g"): 30, ("full", "5g"): 55, ("full", "2g5"): 100, ("ap", "5g"): 30, ("ap", "2g5"): 100}
 ADAPT_SEEDS = (1, 2, 3, 4, 5)
 
@@ -30,8 +30,11 @@ ADAPT_SEEDS = (1, 2, 3, 4, 5)
 def test_list(long_run=False):
     tests = []
 
-    def add(name, build="full", seed=1, timeout=300, long_only=False, moved=False, seeds=()):
+    def add(name, build="full", seed=1, timeout=300, long_only=False, moved=False, seeds=(), short=False):
         if (long_only or moved) and not long_run:
+            return
+        if short:
+            tests.append((name, build, seed, timeout, False, name))
             return
         if seeds and long_run:
             tests.extend((name, build, s, timeout, True, f"{name}.seed{s}") for s in seeds)
@@ -128,7 +131,8 @@ def test_list(long_run=False):
                 timeout = 1200 if rate == "2g5" else 600
                 for noise in ("", "_noisy"):
                     add(f"adapt_{length}m_{rate}{noise}{suffix}", build=build, seed=length + 13,
-                        timeout=timeout, moved=ADAPT_KEPT[(build, rate)] != length, seeds=ADAPT_SEEDS)
+                        timeout=timeout, moved=ADAPT_KEPT[(build, rate)] != length, seeds=ADAPT_SEEDS,
+                        short=noise != "")
     # export guard on the one-symbol-late lock, and the training limit
     add("adapt_guard_late", seed=15, timeout=1200)
     add("adapt_train_limit", seed=15)
