@@ -46,33 +46,28 @@ list is the authority, and this section groups its entries.
 
    * - Tests
      - Reason
-   * - ``adapt_100m_10g``, ``adapt_100m_5g_ap`` and their noisy cases
-     - Blind decision-directed training does not converge on the 100 m
-       channel at 10G (``b1`` near 1.6) and in the ap build at 5G, so no
-       export takes place. The NumPy model of the same algorithm fails the
-       same way, for two reasons. With the FFE and the DFE adapting together
-       from the cursor-only start, the loop locks to solutions that are not
-       the data (inverted, one symbol late, or a collapsed FFE sustained by
-       the DFE). Holding the FFE for the first strobes of TADP removes that
-       lock in the NumPy model. The FFE regressor also has an eigenvalue
-       spread of 5,360 at 100 m 10G (19 at 30 m), step shift 7 is unstable
-       and at shift 8 the slowest mode takes about 126,000 vectors, so even
-       with the hold TRAIN reaches only 25 to 29 dB after 120,000 vectors.
-       No register setting within the Interface Specification was found that
-       converges. The Design Review, section 7, shows in the NumPy model
-       that a preset start with a DFE-first stage, and on the 100 m
-       channels at 10G and 5G a preconditioned FFE update, trains every
-       noise-free channel without symbol errors. It needs a preset table
-       and registers that the Interface Specification does not have.
-   * - other ``adapt_*`` entries
-     - Slicer SNR of one pair 0.50 to 0.77 dB away from the NumPy reference
-       (``adapt_30m_2g5`` is 0.56 dB above it), or symbol errors at 100 m 5G,
-       where the NumPy model settles two pairs near 29 dB as well. The FFE
-       hardly moves in DATA at the floor step, so the end point is set by
-       the path through TRAIN. Over three data seeds each model spans about
-       1 dB on one pair (55 m 10G: NumPy 37.57 to 39.00 dB, bit-exact 38.23
-       to 38.89 dB), so a single-run comparison at 0.5 dB cannot be resolved
-       with these settings. Each entry gives its figure.
+   * - ``adapt_timing``
+     - With ``PRESET_EN`` set the schedule runs the timing loop from the
+       TDFE entry (Interface Specification, section 13.2). At the loop
+       shifts given there, pair 3 of the 30 m 10G channel settles at phase
+       -103 codes, outside the NumPy table of -64 to 64 codes, at 27.0 dB,
+       and pairs 0 to 2 settle at 10 to 16 codes, 4.7 to 5.8 dB below the
+       table. The design and the bit-exact model agree. The NumPy reference
+       runs at fixed phases and does not model the loop.
+   * - ``adapt_100m_10g`` (``make test-long``)
+     - On data seed 5 the export guard rejects the first set at 100 m 10G,
+       although every pair has its FFE main tap at the cursor and ``b1``
+       within 0.13 of its preset, so the GAIN rule failed. The restart then
+       exports at TRAIN vector 74,898, but the test requires
+       ``GUARD_FAIL_CNT`` 0 after a correct preset. Seeds 1 to
+       4 and the run of ``make test`` length pass. ``gain_o`` is not visible
+       at the ports, so the measure was not checked against an independent
+       computation.
+   * - ``adapt_55m_10g`` (``make test-long``)
+     - Each of the five data seeds has pair 1 0.50 to 0.54 dB above the
+       NumPy mean of its own five seeds (43.77 to 43.81 against 43.27 dB).
+       One NumPy seed ends at 41.48 dB on that pair, while the design's seeds
+       span less than 0.1 dB. The run of ``make test`` length passes.
 
 3 Missed targets and open weaknesses
 ====================================
@@ -86,11 +81,11 @@ weaknesses found by probes and by reasoning.
 
    * - Item
      - Description
-   * - Adaptive SNR target at 100 m 10G
-     - The slicer SNR target (within 0.5 dB of the NumPy model, converged
-       from zero) is missed on the 100 m 10G and ap 100 m 5G channels, where
-       training does not converge (section 2). The fixed-coefficient DATA
-       tests meet it on every channel.
+   * - Adaptive SNR with a data seed
+     - ``make test`` runs each adaptive case on one data seed. The five-seed
+       runs of ``make test-long`` were run on the bit-exact model standing in
+       for the design, and on the design only for data seed 5 of the 100 m
+       10G channel.
    * - DFE false lock
      - The DFE of section 12.5 learns only from its own decisions. With a
        large first post-cursor (``b1`` of 1.5) the eye starts closed, lock
@@ -98,6 +93,10 @@ weaknesses found by probes and by reasoning.
        ``b1 = 0.5`` with every decision one symbol late. An independent
        evaluation of the specification stayed in it for one stimulus sequence
        of 64,000 symbols. ``adapt_dfe_boundary`` passes with its fixed seed.
+       The export guard rejects such a set by its main-tap rule, shown from
+       a one-symbol-late preset on the 55 m 10G channel
+       (``adapt_guard_late``), but without ``PRESET_EN`` the rule that
+       compares ``b1`` with its preset does not apply.
    * - S2 channel not reached by training
      - ``adapt_drift`` loads an FFE with a negative real response relative to
        its cursor from the case ``ch_30m_10g_late``. Blind training on that
@@ -109,10 +108,6 @@ weaknesses found by probes and by reasoning.
        below ``EXPORT_MSE`` with the FFE collapsed (combined cursor gain
        0.02), so the MSE trigger of section 13.4 can export a meaningless
        set. The symbol check in DATA would show it; the trigger does not.
-   * - Close comparisons
-     - ``adapt_30m_10g`` and ``adapt_30m_5g_noisy_ap`` pass with one pair
-       0.49 dB below the NumPy reference, inside the seed spread described
-       in section 2.
    * - Timing hold in TRAIN
      - The timing loop receives no update in TADP until the FFE anneal ends
        (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 vectors with
@@ -130,11 +125,14 @@ weaknesses found by probes and by reasoning.
        a register. The update saturation of the echo and NEXT cancellers
        passes one more OR gate before its register than before, and no
        ``make synth`` run of ``dk_echo`` or ``dk_next`` has timed it.
-   * - Register reset values
-     - The adaptive tests program their own step shifts and schedule
-       timers, which differ from the reset values: CANC_Q 6, CANC_T 12,
-       CANC_D 13, DFE_SHIFT 5, ANNEAL 4096, Q_SETTLE and T_SETTLE 256,
-       EXPORT_MSE 0xC00, EXPORT_DWELL 0x800.
+   * - Register values of the directed adaptive tests
+     - The ``adapt_<length>m_<rate>`` tests train with every register at its
+       reset value. The directed tests program the values they need, each
+       with its reason in the test: ``CANC_D`` 11 in ``adapt_drift``,
+       ``TIM_STEP`` in ``adapt_timing`` and ``adapt_wander``, ``IMP_CFG`` in
+       ``adapt_impulse``, ``TRAIN_LIMIT`` 40 in ``adapt_train_limit``, and
+       the step shifts and timers of the three-tap channels of
+       ``adapt_dfe_boundary`` and ``adapt_rate_change``.
    * - Mutants of the checkpoint and the recovery supervisor
      - The ``dk_ckpt`` rows and the ``dk_recov`` rows (``super-004`` to
        ``super-007``) run against the unit testbenches, which are faster than

@@ -44,16 +44,18 @@ The table below lists the tests of ``make test``. The suite and the build of
 each test are defined in the test runner. A name with the suffix ``_ap`` runs
 the same test on the ap build, and ``_noisy`` adds the channel's AWGN.
 
-Adaptation from zero is the longest run of the suite, so ``make test`` runs it
-on one channel length per rate and build, noise-free and with AWGN: 30 m at
-10G, 55 m at 5G and 100 m at 2.5G in the full build, 30 m at 5G and 100 m at
-2.5G in the ap build. The 100 m 2.5G runs carry the 45 dB residual check with
-adapted coefficients. The other twenty ``adapt_<length>m_<rate>`` tests moved
-to ``make test-long`` to keep CI inside its time budget, and run there at the
-length of ``make test`` as well as at the longer length of ``make test-long``.
-Their known failures stay listed. The SNR target on every channel model is
-still measured in ``make test`` by the ``data_*`` tests, and the burst,
-divergence and latency targets by their own tests.
+Training from the presets is the longest run of the suite, so ``make test``
+runs it on one channel length per rate and build, noise-free and with AWGN,
+with one data seed: 100 m at 10G, 55 m at 5G and 30 m at 2.5G in the full
+build, 100 m at 5G and at 2.5G in the ap build. The noise-free 100 m runs
+carry the 45 dB residual check with adapted coefficients. The other twenty
+``adapt_<length>m_<rate>`` tests run in ``make test-long`` at the length of
+``make test``. Every noise-free case also runs there on five data seeds with
+DATA four times as long, against the NumPy model's mean over its own five
+seeds, and the runner reports the worst and the mean of the design's seeds.
+The SNR target on every channel model is still measured in ``make test`` by
+the ``data_*`` tests, and the burst, divergence and latency targets by their
+own tests.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -140,16 +142,43 @@ divergence and latency targets by their own tests.
        the canceller block schedule, and convergence of the echo, FFE and
        adjoint paths on small cases.
    * - ``adapt_<length>m_<rate>``
-     - Convergence from zero coefficients through QUIET, TRAIN (FFE, DFE,
-       annealing, export into the link partner's precoder) and DATA on each
-       channel model, rate and build, noise-free and with AWGN, compared bit
-       for bit with the model. Steady-state slicer SNR within 0.5 dB of the
-       NumPy model of the same algorithm (``dv/py/adapt_model.py``); on the
-       noise-free 100 m model the combined echo and NEXT residual with the
-       adapted coefficients at least 45 dB below the echo.
+     - Training through QUIET, TRAIN (presets, TDFE, FFE anneal, export into
+       the link partner's precoder) and DATA on each channel model, rate and
+       build, noise-free and with AWGN, compared bit for bit with the model.
+       Every register keeps its reset value. The host writes only
+       ``ADAPT_CTRL`` (the enables, ``SCHED_EN``, ``PRESET_EN``, and
+       ``FFE_PC`` where the preset file says so) and the preset of the
+       channel's class over the coefficient window, read back. Checks: TDFE
+       seen, one export, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 0, and no
+       symbol errors on noise-free channels. The slicer SNR is taken over the
+       window of the NumPy reference (``dv/py/adapt_model.py``) at the end of
+       DATA, at least 32,768 symbols per pair after at least 8,192 symbols of
+       DATA. It must be steady (two standard deviations of the estimate, from
+       16 block means, at most 0.1 dB, and a change of at most 0.15 dB when
+       the older half of the window is left out) and within 0.5 dB of the
+       reference. On the noise-free 100 m model the combined echo and NEXT
+       residual with the adapted coefficients must be at least 45 dB below
+       the echo.
+   * - ``adapt_guard_late``
+     - The one-symbol-late preset of the 55 m 10G channel (``late`` in the
+       preset file) leads TRAIN into the DFE's second stable state. Each
+       trigger is rejected by the export guard: no export word on the port
+       and none at the partner, ``GUARD_FAIL_CNT`` and ``RESTART_CNT``
+       counting, the ``RESTART`` interrupt, the phase back in TSET and the
+       preset loaded again (FFE taps read in TDFE). After ``RESTART_LIMIT``
+       restarts the next rejection raises ``full_retrain_o``, ``STATUS``
+       bit 8, ``FULL_RETRAIN_CNT`` and its interrupt, and the schedule stays
+       in TADP with no export. The FFE main tap of every pair is then tap 7.
+   * - ``adapt_train_limit``
+     - ``TRAIN_LIMIT`` 40 on a correct preset: every attempt restarts on the
+       limit, exactly ``T_SETTLE + TRAIN_LIMIT * 256`` strobes after the one
+       before, with ``GUARD_FAIL_CNT`` 0, the same restart checks and the
+       same stop after ``RESTART_LIMIT``. QUIET drops the request, and the
+       next TRAIN restarts again instead of stopping.
    * - ``adapt_impulse``
-     - Impulse bursts during adaptation, with the same SNR and residual
-       checks. The assertions of every adaptive unit check that no update
+     - Impulse bursts during training from the preset of the 100 m 2.5G
+       channel, with the same SNR checks over the unflagged vectors and the
+       residual check. The assertions of every adaptive unit check that no update
        uses a flagged vector.
    * - ``adapt_rate_change``
      - Rate changes while adapting: the remaining canceller error shrinks by
@@ -160,8 +189,8 @@ divergence and latency targets by their own tests.
        decision errors in the last quarter, and the export follows.
    * - ``adapt_timing``
      - The timing loop enabled from QUIET and released by the schedule at the
-       end of the FFE anneal, the SNR at the settled phase against the NumPy
-       model's SNR-against-phase table.
+       TDFE entry of a preset start, the SNR at the settled phase against the
+       NumPy model's SNR-against-phase table.
    * - ``sched_phases``, ``reset_mid_schedule``
      - Schedule phases and timers over ``SUPER_STATUS``, holds and
        initialization, and a reset in mid-schedule with an access in the
@@ -205,7 +234,8 @@ divergence and latency targets by their own tests.
        sampled 5/16 symbol late, whose FFE (loaded from the case with the
        precoders, because blind training does not reach it) has a negative
        real response relative to its cursor above about 0.6 of Nyquist. The
-       cancellers train from zero in QUIET and adapt at ``CANC_D`` 11. The
+       cancellers train from zero in QUIET and adapt at ``CANC_D`` 11, the
+       only register not at its reset value. The
        test checks the negative response, and that the echo and NEXT
        residual and the slicer SNR do not fall by more than 1 dB and 0.5 dB
        and the canceller norm moves less than 0.5 dB. Plain-error LMS loses up

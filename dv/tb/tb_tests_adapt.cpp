@@ -400,10 +400,24 @@ static AdaptOutcome link_up(Bench& b, const CaseFile& c, const Preset& preset, c
   return o;
 }
 
-// The estimate must be settled and steady to 0.1 dB before it is held
-// against the reference: two standard deviations of the window estimate, and
-// its change when the older half of the window is left out, each at most
-// 0.1 dB.
+// The estimate must be steady and settled before it is held against the
+// reference: two standard deviations of the window estimate at most 0.1 dB,
+// and its change when the older half of the window is left out at most
+// 0.15 dB, three of the largest standard deviations allowed.
+static void check_snr(Bench& b, const SteadySnr& s, const std::array<double, kPairs>& ref) {
+  for (int p = 0; p < kPairs; ++p) {
+    char text[200];
+    std::snprintf(text, sizeof text, "pair %d SNR estimate not steady: standard deviation %.3f dB, drift %.3f dB over the window",
+                  p, s.sigma[p], s.drift[p]);
+    b.check(2.0 * s.sigma[p] <= 0.1 && std::fabs(s.drift[p]) <= 0.15, text);
+  }
+  for (int p = 0; p < kPairs; ++p) {
+    char text[160];
+    std::snprintf(text, sizeof text, "pair %d slicer SNR %.2f dB, NumPy reference %.2f dB, gap above 0.5 dB", p, s.snr[p], ref[p]);
+    b.check(std::fabs(s.snr[p] - ref[p]) <= 0.5, text);
+  }
+}
+
 static void report_snr(Bench& b, const SteadySnr& s, const std::array<double, kPairs>& ref, bool check) {
   b.figure("snr_window_vectors", static_cast<double>(s.vectors), "");
   for (int p = 0; p < kPairs; ++p) {
@@ -418,18 +432,7 @@ static void report_snr(Bench& b, const SteadySnr& s, const std::array<double, kP
   for (int p = 0; p < kPairs; ++p)
     if (std::fabs(s.snr[p] - ref[p]) > std::fabs(worst)) worst = s.snr[p] - ref[p];
   b.figure("snr_gap_worst", worst, "dB");
-  if (!check) return;
-  for (int p = 0; p < kPairs; ++p) {
-    char text[200];
-    std::snprintf(text, sizeof text, "pair %d SNR estimate not steady: standard deviation %.3f dB, drift %.3f dB over the window",
-                  p, s.sigma[p], s.drift[p]);
-    b.check(2.0 * s.sigma[p] <= 0.1 && std::fabs(s.drift[p]) <= 0.1, text);
-  }
-  for (int p = 0; p < kPairs; ++p) {
-    char text[160];
-    std::snprintf(text, sizeof text, "pair %d slicer SNR %.2f dB, NumPy reference %.2f dB, gap above 0.5 dB", p, s.snr[p], ref[p]);
-    b.check(std::fabs(s.snr[p] - ref[p]) <= 0.5, text);
-  }
+  if (check) check_snr(b, s, ref);
 }
 
 // In make test-long each seed is held against the NumPy mean over its seeds,
@@ -1195,22 +1198,27 @@ TB_TEST(adapt_timing) {
   run.tim_step = kTimStepAdapt;
   const AdaptOutcome o = link_up(b, c, load_preset(b, 30, k10G), run);
 
+  // SNR against the table, at its nearest end for a phase outside it
+  const auto& table = ref.phase_table;
+  b.check(table.size() >= 2, "adaptive reference has no phase table");
+  std::array<int64_t, kPairs> phase{};
   std::array<double, kPairs> target{};
   for (int p = 0; p < kPairs; ++p) {
-    const int64_t phase = b.slot_phase(p, b.adc_vectors - 64);
-    b.figure("phase_pair" + std::to_string(p), static_cast<double>(phase), "codes");
-    const auto& table = ref.phase_table;
-    b.check(table.size() >= 2, "adaptive reference has no phase table");
-    b.check(phase >= table.front().first && phase <= table.back().first,
-            "pair " + std::to_string(p) + " settled at phase " + std::to_string(phase) + ", outside the reference table");
+    phase[p] = b.slot_phase(p, b.adc_vectors - 64);
+    b.figure("phase_pair" + std::to_string(p), static_cast<double>(phase[p]), "codes");
+    const int64_t at = std::clamp<int64_t>(phase[p], table.front().first, table.back().first);
     for (size_t i = 0; i + 1 < table.size(); ++i) {
-      if (phase < table[i].first || phase > table[i + 1].first) continue;
-      const double f = static_cast<double>(phase - table[i].first) / (table[i + 1].first - table[i].first);
+      if (at < table[i].first || at > table[i + 1].first) continue;
+      const double f = static_cast<double>(at - table[i].first) / (table[i + 1].first - table[i].first);
       target[p] = table[i].second[p] + f * (table[i + 1].second[p] - table[i].second[p]);
       break;
     }
   }
-  report_snr(b, o.steady, target, true);
+  report_snr(b, o.steady, target, false);
+  for (int p = 0; p < kPairs; ++p)
+    b.check(phase[p] >= table.front().first && phase[p] <= table.back().first,
+            "pair " + std::to_string(p) + " settled at phase " + std::to_string(phase[p]) + ", outside the reference table");
+  check_snr(b, o.steady, target);
 }
 
 }  // namespace tb

@@ -23,7 +23,7 @@ KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 # and build, with one data seed. The other lengths run in make test-long at
 # the length of make test, and every noise-free case runs there with DATA four
 # times as long on five data seeds, against the NumPy model's long reference.
-ADAPT_KEPT = {("full", "10g"): 30, ("full", "5g"): 55, ("full", "2g5"): 100, ("ap", "5g"): 30, ("ap", "2g5"): 100}
+ADAPT_KEPT = {("full", "10g"): 100, ("full", "5g"): 55, ("full", "2g5"): 30, ("ap", "5g"): 100, ("ap", "2g5"): 100}
 ADAPT_SEEDS = (1, 2, 3, 4, 5)
 
 
