@@ -108,6 +108,10 @@ weaknesses found by probes and by reasoning.
        below ``EXPORT_MSE`` with the FFE collapsed (combined cursor gain
        0.02), so the MSE trigger of section 13.4 can export a meaningless
        set. The symbol check in DATA would show it; the trigger does not.
+   * - Close comparisons
+     - ``adapt_30m_10g`` and ``adapt_30m_5g_noisy_ap`` pass with one pair
+       0.49 dB below the NumPy reference, inside the seed spread described
+       in section 2.
    * - Timing hold in TRAIN
      - The timing loop receives no update in TADP until the FFE anneal ends
        (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 vectors with
