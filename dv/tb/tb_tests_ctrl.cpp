@@ -52,8 +52,10 @@ bool spec_cbus_mapped(uint32_t addr) {
   if (off < 0x100) return static_cast<int>(off) < echo_taps;
   if (off < 0x1C0) return static_cast<int>((off - 0x100) % 0x40) < next_taps;
   if (off < 0x1C0 + 24) return true;
+  if (off >= 0x1E0 && off < 0x1E0 + 24) return true;
   if (off >= 0x201 && off <= 0x230) return true;
   if (off >= 0x301 && off <= 0x330) return true;
+  if (off >= 0x341 && off <= 0x370) return true;
   return off == 0x240 || off == 0x241 || off == 0x242 || off == 0x250;
 }
 
@@ -86,14 +88,14 @@ static std::vector<RegInfo> spec_registers() {
       {reg::kImpCfg, 'W', 0x00400000, 0xFFFF03FF},    {reg::kTimLimit, 'W', 2, 0x7},
       {reg::kMseTarget, 'W', 0xD9A, 0xFFFFFF},        {reg::kCoefAddr, 'W', 0, 0x80001FFF},
       {reg::kCoefWdata, 'W', 0, 0xFFFFFFFF},          {reg::kCoefRdata, 'R', 0, 0xFFFFFFFF},
-      {reg::kCoefCmd, 'O', 0, 0x1},                   {reg::kIrqStatus, 'C', 0, 0x3FFFF},
-      {reg::kIrqEnable, 'W', 0, 0x3FFFF},              {reg::kUnderrunCnt, 'C', 0, 0xFFFF},
+      {reg::kCoefCmd, 'O', 0, 0x1},                   {reg::kIrqStatus, 'C', 0, 0x7FFFF},
+      {reg::kIrqEnable, 'W', 0, 0x7FFFF},              {reg::kUnderrunCnt, 'C', 0, 0xFFFF},
       {reg::kLoadErrCnt, 'C', 0, 0xFFFF},             {reg::kTimSatCnt, 'C', 0, 0xFFFF},
-      {0x034, 'W', 0x00000000, 0x0000030F},           {0x038, 'W', 0x000A0A07, 0x001F1F1F},
-      {0x03C, 'W', 0x00060B08, 0x001F1F1F},           {0x058, 'R', 0x000A0A07, 0x001F1F1F},
-      {0x05C, 'R', 0x00060B08, 0x001F1F1F},           {0x070, 'W', 0x08000040, 0xFFFFFFFF},
-      {0x074, 'W', 0x04000400, 0xFFFFFFFF},           {0x078, 'W', 0x00004000, 0x000FFFFF},
-      {0x07C, 'W', 0x00000400, 0x00FFFFFF},           {0x080, 'W', 0x00000100, 0x0000FFFF},
+      {0x034, 'W', 0x00000000, 0x0000033F},           {0x038, 'W', 0x000D0C06, 0x001F1F1F},
+      {0x03C, 'W', 0x00050B08, 0x001F1F1F},           {0x058, 'R', 0x000D0C06, 0x001F1F1F},
+      {0x05C, 'R', 0x00050B08, 0x001F1F1F},           {0x070, 'W', 0x10000040, 0xFFFFFFFF},
+      {0x074, 'W', 0x01000100, 0xFFFFFFFF},           {0x078, 'W', 0x00004000, 0x000FFFFF},
+      {0x07C, 'W', 0x00000C00, 0x00FFFFFF},           {0x080, 'W', 0x00004000, 0x0000FFFF},
       {0x084, 'R', 0x00000000, 0x000F1F07},           {0x088, 'C', 0, 0xFFFF},
       {0x08C, 'R', 0x00000000, 0x0000003F},           {0x090, 'W', 0x00000000, 0x07FF3FFF},
       {0x094, 'R', 0x00000000, 0x0000001F},           {0x098, 'W', 0x000011EC, 0x00071FFF},
@@ -102,6 +104,11 @@ static std::vector<RegInfo> spec_registers() {
       {0x0AC, 'W', 0x40001000, 0xFFFFFFFF},           {0x0B0, 'W', 0x00802000, 0x00FFFFFF},
   };
   for (uint16_t addr = 0x0B4; addr <= 0x0D4; addr += 4) r.push_back({addr, 'C', 0, 0xFFFF});
+  r.push_back({0x0D8, 'W', 0x01002000, 0xFFFFFFFF});
+  r.push_back({0x0DC, 'W', 0x05A00360, 0x0FFF0FFF});
+  r.push_back({0x0E0, 'W', 0x08000307, 0x3FFF0F07});
+  r.push_back({0x0E4, 'C', 0, 0xFFFF});
+  r.push_back({0x0E8, 'C', 0, 0xFFFF});
   for (int p = 0; p < kPairs; ++p) {
     const uint16_t base = reg::pair_base(p);
     for (uint16_t off = 0x00; off <= 0x20; off += 4) r.push_back({static_cast<uint16_t>(base + off), 'C', 0, 0xFFFF});
@@ -701,7 +708,7 @@ TB_TEST(apb_protocol) {
   b.check(window_waits > 0, "window access never waited behind a committed write at 2.5G");
 
   // PSLVERR cases
-  expect_error(b, false, 0x0D8, 0, 0, "unmapped read");
+  expect_error(b, false, 0x0EC, 0, 0, "unmapped read");
   expect_error(b, true, 0x0FC, 1, 0xF, "unmapped write");
   expect_error(b, true, reg::kId, 1, 0xF, "write to ID");
   expect_error(b, true, reg::kStatus, 0, 0x0, "write to STATUS with no strobes");

@@ -49,7 +49,7 @@ static int recovery_mismatches() {
       HDR(DK_RST_REC_SAT, 0x00400400),                      HDR(DK_RST_REC_SNAP, 0x10000400),
       HDR(DK_RST_REC_VERIFY, 0x40000800),                   HDR(DK_RST_REC_RETRAIN, 0x40001000),
       HDR(DK_RST_REC_LIMIT, 0x00802000),                    HDR(DK_RST_PAIR_MSE_REF, 0),
-      HDR(DK_ADAPT_CTRL_REC_EN, reg::kRecEn),               HDR(DK_ADAPT_CTRL_MASK, 0x30F),
+      HDR(DK_ADAPT_CTRL_REC_EN, reg::kRecEn),               HDR(DK_ADAPT_CTRL_MASK, 0x33F),
       HDR(DK_IRQ_EXPORT_DONE, reg::kIrqExportDone),         HDR(DK_IRQ_EXPORT_ABORT, reg::kIrqExportAbort),
       HDR(DK_IRQ_ECC_CORRECTED, reg::kIrqEccCorrected),     HDR(DK_IRQ_ECC_UNCORRECTED, reg::kIrqEccUncorrected),
       HDR(DK_IRQ_SNAP_PROMOTED, reg::kIrqSnapPromoted),     HDR(DK_IRQ_SNAP_ABANDONED, reg::kIrqSnapAbandoned),

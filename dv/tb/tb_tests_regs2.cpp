@@ -178,7 +178,7 @@ static void reset_mid_schedule(Bench& b) {
 
   // the first strobe sampled TRAIN: HOLD with the reset timers
   b.expect_read(sreg::kSuperStatus, kPhHold, "SUPER_STATUS after the first strobe");
-  b.expect_read(sreg::kSchedHold, 0x08000040, "SCHED_HOLD after the reset");
+  b.expect_read(sreg::kSchedHold, 0x10000040, "SCHED_HOLD after the reset");
   b.expect_read(sreg::kAdaptCtrl, 0, "ADAPT_CTRL after the reset");
   PhaseLog log;
   log.poll(b, 80);
@@ -279,11 +279,11 @@ struct NewReg {
 
 std::vector<NewReg> new_registers() {
   std::vector<NewReg> r = {
-      {sreg::kAdaptCtrl, 'W', 0x00000000, 0x0000030F},    {sreg::kCancStep, 'W', 0x000A0A07, 0x001F1F1F},
-      {sreg::kFfeStep, 'W', 0x00060B08, 0x001F1F1F},      {sreg::kCancStepLive, 'R', 0x000A0A07, 0},
-      {sreg::kFfeStepLive, 'R', 0x00060B08, 0},           {sreg::kSchedHold, 'W', 0x08000040, 0xFFFFFFFF},
-      {sreg::kSchedSettle, 'W', 0x04000400, 0xFFFFFFFF},  {sreg::kFfeInit, 'W', 0x00004000, 0x000FFFFF},
-      {sreg::kExportMse, 'W', 0x00000400, 0x00FFFFFF},    {sreg::kExportDwell, 'W', 0x00000100, 0x0000FFFF},
+      {sreg::kAdaptCtrl, 'W', 0x00000000, 0x0000033F},    {sreg::kCancStep, 'W', 0x000D0C06, 0x001F1F1F},
+      {sreg::kFfeStep, 'W', 0x00050B08, 0x001F1F1F},      {sreg::kCancStepLive, 'R', 0x000D0C06, 0},
+      {sreg::kFfeStepLive, 'R', 0x00050B08, 0},           {sreg::kSchedHold, 'W', 0x10000040, 0xFFFFFFFF},
+      {sreg::kSchedSettle, 'W', 0x01000100, 0xFFFFFFFF},  {sreg::kFfeInit, 'W', 0x00004000, 0x000FFFFF},
+      {sreg::kExportMse, 'W', 0x00000C00, 0x00FFFFFF},    {sreg::kExportDwell, 'W', 0x00004000, 0x0000FFFF},
       {sreg::kSuperStatus, 'R', 0x00000000, 0},           {sreg::kExportLimCnt, 'C', 0, 0xFFFF},
   };
   for (int p = 0; p < kPairs; ++p) r.push_back({static_cast<uint16_t>(reg::pair_base(p) + sreg::kSatDfe), 'C', 0, 0xFFFF});
@@ -326,22 +326,22 @@ static void regs_new(Bench& b) {
   }
 
   // unmapped words beside the new registers
-  for (uint16_t addr : {0x06C, 0x0D8, 0x0FC, 0x138, 0x13C, 0x1F8}) {
+  for (uint16_t addr : {0x06C, 0x0EC, 0x0FC, 0x138, 0x13C, 0x1F8}) {
     b.check(b.apb(false, addr, 0).error, "read of unmapped " + hex(addr) + " without PSLVERR");
     b.check(b.apb(true, addr, 0xFFFFFFFF).error, "write of unmapped " + hex(addr) + " without PSLVERR");
   }
 
   // interrupt bits 8 to 17
   b.write(reg::kIrqEnable, 0xFFFFFFFF);
-  b.expect_read(reg::kIrqEnable, 0x3FFFF, "IRQ_ENABLE written with ones");
+  b.expect_read(reg::kIrqEnable, 0x7FFFF, "IRQ_ENABLE written with ones");
   b.write(reg::kIrqEnable, 0);
 
   // shadowed step sizes: the live copies change at the commit strobe
   b.write(sreg::kCancStep, 0x00030405);
   b.write(sreg::kFfeStep, 0x00101209);
   b.expect_read(sreg::kCancStep, 0x00030405, "CANC_STEP shadow");
-  b.expect_read(sreg::kCancStepLive, 0x000A0A07, "CANC_STEP_LIVE before the commit");
-  b.expect_read(sreg::kFfeStepLive, 0x00060B08, "FFE_STEP_LIVE before the commit");
+  b.expect_read(sreg::kCancStepLive, 0x000D0C06, "CANC_STEP_LIVE before the commit");
+  b.expect_read(sreg::kFfeStepLive, 0x00050B08, "FFE_STEP_LIVE before the commit");
   b.write(reg::kCommit, 1);
   b.run(6);
   b.expect_read(sreg::kCancStepLive, 0x00030405, "CANC_STEP_LIVE after the commit");
