@@ -61,6 +61,12 @@ void export_setup(Bench& b, int dfe_shift, uint32_t dwell) {
   b.write(sreg::kSchedSettle, (6u << 16) | 4u);
   b.write(sreg::kExportMse, 0xFFFFFE);
   b.write(sreg::kExportDwell, dwell);
+
+  // The DFE taps are written by the test and nothing is equalized, so the
+  // guard measures say nothing and the DFE-first stage would only delay the
+  // trigger: FFE_HOLD 0 (SCHED_TRAIN) and every guard rule off (GUARD_CTRL).
+  b.write(0x0D8, b.read(0x0D8) & 0xFFFF0000u);
+  b.write(0x0E0, b.read(0x0E0) & ~0x7u);
   b.write(reg::kIrqEnable, sreg::kIrqExportDone | sreg::kIrqExportAbort);
   b.write(sreg::kAdaptCtrl, sreg::kSchedEn);
 }

@@ -69,7 +69,11 @@ static void sched_phases(Bench& b) {
   const int qset = 30;
   const int tset = 25;
   const int anneal = 12;
+  const int ffe_hold = 15;
+  const uint16_t sched_train = 0x0D8;
+  const int phase_tdfe = 7;
   b.write(sreg::kSchedHold, (static_cast<uint32_t>(anneal) << 16) | hold);
+  b.write(sched_train, (b.read(sched_train) & 0xFFFF0000u) | ffe_hold);
   b.write(sreg::kSchedSettle, (static_cast<uint32_t>(tset) << 16) | qset);
   b.expect_read(sreg::kSuperStatus, 0, "SUPER_STATUS in OFF");
 
@@ -86,16 +90,17 @@ static void sched_phases(Bench& b) {
   expect_entry(b, quiet, kPhQset, -1, entry + hold, "QSET");
   expect_entry(b, quiet, kPhQcan, -1, entry + hold + qset, "QCAN");
 
-  // TRAIN with SCHED_EN set: TSET, then TADP with the shift stepping to FFE_FLOOR
+  // TRAIN with SCHED_EN set: TSET, TDFE, then TADP with the shift stepping to FFE_FLOOR
   b.write(sreg::kAdaptCtrl, sreg::kSchedEn);
   b.set_mode(kTrain);
   b.run_strobes(1);
   entry = static_cast<int64_t>(b.strobes);
   PhaseLog train;
-  train.poll(b, hold + tset + 4 * anneal + 20);
+  train.poll(b, hold + tset + ffe_hold + 4 * anneal + 20);
   expect_entry(b, train, kPhHold, -1, entry, "HOLD in TRAIN");
   expect_entry(b, train, kPhTset, -1, entry + hold, "TSET");
-  const int64_t tadp = entry + hold + tset;
+  expect_entry(b, train, phase_tdfe, -1, entry + hold + tset, "TDFE");
+  const int64_t tadp = entry + hold + tset + ffe_hold;
   expect_entry(b, train, kPhTadp, 8, tadp, "TADP at FFE_START");
   expect_entry(b, train, kPhTadp, 9, tadp + anneal, "FFE shift 9");
   expect_entry(b, train, kPhTadp, 10, tadp + 2 * anneal, "FFE shift 10");
