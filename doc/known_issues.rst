@@ -46,14 +46,17 @@ list is the authority, and this section groups its entries.
 
    * - Tests
      - Reason
-   * - ``adapt_timing``
+   * - ``adapt_timing``, ``adapt_wander``
      - With ``PRESET_EN`` set the schedule runs the timing loop from the
        TDFE entry (Interface Specification, section 13.2). At the loop
        shifts given there, pair 3 of the 30 m 10G channel settles at phase
        -103 codes, outside the NumPy table of -64 to 64 codes, at 27.0 dB,
        and pairs 0 to 2 settle at 10 to 16 codes, 4.7 to 5.8 dB below the
        table. The design and the bit-exact model agree. The NumPy reference
-       runs at fixed phases and does not model the loop.
+       runs at fixed phases and does not model the loop. ``adapt_wander``
+       (``make test-long``) fails for the same reason in the bit-exact model:
+       the phase word of pair 3 moves 131 codes against a bound of 128. It
+       was not run on the design.
    * - ``adapt_100m_10g`` (``make test-long``)
      - On data seed 5 the export guard rejects the first set at 100 m 10G,
        although every pair has its FFE main tap at the cursor and ``b1``
