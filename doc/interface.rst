@@ -786,25 +786,25 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x028   IMP_CFG            RW      0x00400000   [9:0] IMP_THRESH, [31:16] IMP_HOLD
    0x02C   TIM_LIMIT          RW      0x00000002   [2:0] timing-loss limit in symbols (max 4)
    0x030   MSE_TARGET         RW      0x00000D9A   [23:0] MSE target, units 2^-14
-   0x034   ADAPT_CTRL         RW      0x00000000   [0] ECHO_EN, [1] NEXT_EN, [2] FFE_EN, [3] DFE_EN, [8] SCHED_EN, [9] REC_EN
-   0x038   CANC_STEP          RW SH   0x000A0A07   [4:0] CANC_Q, [12:8] CANC_T, [20:16] CANC_D
-   0x03C   FFE_STEP           RW SH   0x00060B08   [4:0] FFE_START, [12:8] FFE_FLOOR, [20:16] DFE_SHIFT
+   0x034   ADAPT_CTRL         RW      0x00000000   [0] ECHO_EN, [1] NEXT_EN, [2] FFE_EN, [3] DFE_EN, [4] PRESET_EN, [5] FFE_PC, [8] SCHED_EN, [9] REC_EN
+   0x038   CANC_STEP          RW SH   0x000D0C06   [4:0] CANC_Q, [12:8] CANC_T, [20:16] CANC_D
+   0x03C   FFE_STEP           RW SH   0x00050B08   [4:0] FFE_START, [12:8] FFE_FLOOR, [20:16] DFE_SHIFT
    0x040   COEF_ADDR          RW SH   0x00000000   [12:0] word address, [31] auto-increment
    0x044   COEF_WDATA         RW SH   0x00000000   Write data; a write arms a coefficient write
    0x048   COEF_RDATA         RO      0x00000000   Read data of the last read command
    0x04C   COEF_CMD           WO      -            [0] 1: read COEF_ADDR now
    0x050   IRQ_STATUS         W1C     0x00000000   Interrupt status, bits of section 9.6
    0x054   IRQ_ENABLE         RW      0x00000000   Interrupt enable, same bits
-   0x058   CANC_STEP_LIVE     RO      0x000A0A07   Live value of CANC_STEP
-   0x05C   FFE_STEP_LIVE      RO      0x00060B08   Live value of FFE_STEP
+   0x058   CANC_STEP_LIVE     RO      0x000D0C06   Live value of CANC_STEP
+   0x05C   FFE_STEP_LIVE      RO      0x00050B08   Live value of FFE_STEP
    0x060   UNDERRUN_CNT       RW0     0x00000000   [15:0] PCS underruns
    0x064   LOAD_ERR_CNT       RW0     0x00000000   [15:0] load stream errors and limited precoder bus writes
    0x068   TIM_SAT_CNT        RW0     0x00000000   [15:0] timing loop saturations
-   0x070   SCHED_HOLD         RW      0x08000040   [15:0] HOLDOFF, [31:16] ANNEAL, in strobes
-   0x074   SCHED_SETTLE       RW      0x04000400   [15:0] Q_SETTLE, [31:16] T_SETTLE, in strobes
+   0x070   SCHED_HOLD         RW      0x10000040   [15:0] HOLDOFF, [31:16] ANNEAL, in strobes
+   0x074   SCHED_SETTLE       RW      0x01000100   [15:0] Q_SETTLE, [31:16] T_SETTLE, in strobes
    0x078   FFE_INIT           RW      0x00004000   [19:0] FFE cursor start value, filter units, signed
-   0x07C   EXPORT_MSE         RW      0x00000400   [23:0] export threshold, units 2^-14
-   0x080   EXPORT_DWELL       RW      0x00000100   [15:0] export dwell in strobes
+   0x07C   EXPORT_MSE         RW      0x00000C00   [23:0] export threshold, units 2^-14
+   0x080   EXPORT_DWELL       RW      0x00004000   [15:0] export dwell in strobes
    0x084   SUPER_STATUS       RO      0x00000000   [2:0] phase, [12:8] FFE shift A, [16] ACTIVE, [17] DONE, [18] ABORTED, [19] LIMITED
    0x088   EXPORT_LIMIT_CNT   RW0     0x00000000   [15:0] limited export taps
    0x08C   CKPT_STATUS        RO      0x00000000   [1:0] bank 0, [3:2] bank 1, [4] snapshot running, [5] rollback running
@@ -826,6 +826,11 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x0CC   FAST_RETRAIN_CNT   RW0     0x00000000   [15:0] fast-retrain requests
    0x0D0   FULL_RETRAIN_CNT   RW0     0x00000000   [15:0] full-retrain requests of section 15.5
    0x0D4   ACK_IGNORED_CNT    RW0     0x00000000   [15:0] ignored acknowledges
+   0x0D8   SCHED_TRAIN        RW      0x00002000   [15:0] FFE_HOLD, [31:16] TRAIN_LIMIT, section 13.5
+   0x0DC   GUARD_GAIN         RW      0x05A00360   [11:0] GAIN_MIN, [27:16] GAIN_MAX, units 1/128 level
+   0x0E0   GUARD_CTRL         RW      0x08000307   [0] GAIN_EN, [1] MAIN_EN, [2] B1_EN, [11:8] RESTART_LIMIT, [29:16] B1_WINDOW
+   0x0E4   GUARD_FAIL_CNT     RW0     0x00000000   [15:0] export guard failures
+   0x0E8   RESTART_CNT        RW0     0x00000000   [15:0] training restarts
    0x100   pair registers     -       -            Pair p at 0x100 + 0x40 * p, below
    ======  =================  ======  ===========  ================================================
 
@@ -885,8 +890,8 @@ read taken after it.
 
 ``CTRL``, ``AGC_TARGET``, ``IMP_CFG``, ``TIM_LIMIT``, ``MSE_TARGET``,
 ``ADAPT_CTRL``, ``SCHED_HOLD``, ``SCHED_SETTLE``, ``FFE_INIT``, ``EXPORT_MSE``,
-``EXPORT_DWELL``, ``CKPT_INJECT`` and the ``REC_*`` configuration registers
-are live: a write in cycle ``t`` applies from cycle ``t + 1``. The fields that
+``EXPORT_DWELL``, ``SCHED_TRAIN``, ``GUARD_GAIN``, ``GUARD_CTRL``,
+``CKPT_INJECT`` and the ``REC_*`` configuration registers are live: a write in cycle ``t`` applies from cycle ``t + 1``. The fields that
 the supervisor passes on in its adaptation controls (``ADAPT_CTRL`` enable
 bits and the live step fields) reach the adaptive units one cycle later, from
 cycle ``t + 2`` (section 13.2).
@@ -907,6 +912,8 @@ of it, so a read in a later cycle includes it:
   ``sat_dfe``) and the ``ef`` clamp: the cycle of section 12,
 * ``export_done`` of a last word transferred in cycle ``c``, ``export_abort`` and
   a limited export tap presented first in cycle ``c``: cycle ``c + 1``,
+* ``guard_fail`` and ``restart`` of strobe cycle ``s`` (section 13.5): cycle
+  ``s + 1``, also when it is a flush cycle,
 * ``underrun`` in strobe cycle ``c``, ``load_error`` of a word accepted in cycle
   ``c`` or of a limited precoder bus write applied at the end of cycle ``c``,
   ``thp_incomplete`` and ``rate_refused`` in strobe cycle ``c``: cycle
@@ -951,6 +958,7 @@ cycle. The table below lists the bits.
    15   FAST_RETRAIN      fast_retrain
    16   FULL_RETRAIN      full_retrain
    17   ACK_IGNORED       ack_ignored
+   18   RESTART           restart
    ===  ================  ==============================================
 
 10 Errors
@@ -981,6 +989,9 @@ The table below lists every error case and its outcome.
    ``fr_ack_i`` without a request, or a second one     Ignored, counted, ``ACK_IGNORED``
    No acknowledge in time, or no recovery              ``full_retrain_o`` until OFF or QUIET
    Mode change during an export                        Export aborted, ``export_abort`` (section 12.6)
+   Export guard fails at the MSE trigger               No export, counted, restart (section 13.5)
+   No export within ``TRAIN_LIMIT``                    Restart (section 13.5)
+   Restart beyond ``RESTART_LIMIT``                    No export in this TRAIN, ``full_retrain_o``
    Export tap 1 outside ``[-16383, 16383]``            Limited, counted, ``SUPER_STATUS.LIMITED``
    Unwrapped phase beyond the limit                    ``timing_loss``
    APB unmapped or illegal access                      ``pslverr_o``, no effect
@@ -1193,7 +1204,7 @@ tap. Tap 1 is limited to ``[-16383, 16383]`` (``|b1| < 2``). A limited tap
 increments ``EXPORT_LIMIT_CNT`` and sets ``SUPER_STATUS.LIMITED``.
 
 The export starts in the cycle ``t0`` after the strobe cycle in which the
-supervisor's trigger holds (section 13.4). From ``t0`` until a strobe samples
+supervisor's trigger holds and the export guard passes (section 13.4). From ``t0`` until a strobe samples
 a mode other than TRAIN, every DFE update is dropped. The first word is on the port from cycle ``t0 + 1``. A
 word transfers in a cycle with ``ex_valid_o`` and ``ex_ready_i`` high, and the
 next word is on the port in the following cycle, so an export takes 192 cycles
@@ -1233,31 +1244,37 @@ and of flush cycles. The table below gives the phases.
 
 .. table:: Schedule phases
 
-   =====  ======  ==============================================  =================================
+   =====  ======  ==============================================  ==================================
    Code   Phase   Entered                                          Left
-   =====  ======  ==============================================  =================================
+   =====  ======  ==============================================  ==================================
    0      OFF     A strobe samples OFF                             A strobe samples another mode
    1      HOLD    A mode change or a flush, mode not OFF           After ``HOLDOFF`` strobes
    2      QSET    From HOLD in QUIET                               After ``Q_SETTLE`` strobes
    3      QCAN    From QSET                                        Mode change
-   4      TSET    From HOLD in TRAIN                               After ``T_SETTLE`` strobes
-   5      TADP    From TSET                                        Mode change
+   4      TSET    From HOLD in TRAIN, or a restart                 After ``T_SETTLE`` strobes
+   5      TADP    From TSET with ``FFE_HOLD`` 0, or from TDFE      Mode change or restart
    6      DTRK    From HOLD in DATA                                Mode change
-   =====  ======  ==============================================  =================================
+   7      TDFE    From TSET with ``FFE_HOLD`` not 0                After ``FFE_HOLD`` strobes, restart
+   =====  ======  ==============================================  ==================================
 
 With ``m`` the mode of a strobe cycle and ``mp`` the mode of the previous
 strobe cycle (OFF after reset), each strobe cycle does the following:
 
 1. If ``m != mp``: the phase becomes OFF when ``m`` is OFF and HOLD otherwise,
    and the timer ``T`` becomes 0.
-2. Otherwise, in a timed phase (HOLD, QSET, TSET) with limit ``L``: when
+2. Otherwise, when a restart of section 13.5 is due, the phase becomes TSET
+   with ``T = 0``, and steps 3 and 4 are skipped.
+3. In a timed phase (HOLD, QSET, TSET, TDFE) with limit ``L``: when
    ``T + 1 >= L`` the next phase is entered with ``T = 0``, else ``T``
-   increments. HOLD goes to QSET, TSET or DTRK by the mode.
-3. In TADP the anneal shift ``A`` steps (section 13.2).
+   increments. HOLD goes to QSET, TSET or DTRK by the mode. TSET goes to TDFE
+   when ``FFE_HOLD`` is not 0 in that strobe cycle and to TADP otherwise, and
+   TDFE goes to TADP.
+4. In TADP the anneal shift ``A`` steps (section 13.2).
 
 A flush cycle sets the phase to HOLD with ``T = 0``, or OFF when the current
 mode is OFF. The limits are 16-bit registers, so no phase but QCAN, TADP,
-DTRK and OFF lasts more than 65,536 strobes. A limit of 0 acts as 1.
+DTRK and OFF lasts more than 65,536 strobes. A limit of 0 acts as 1, except
+that ``FFE_HOLD`` of 0 at the end of TSET skips TDFE.
 
 13.2 Outputs
 ------------
@@ -1276,63 +1293,178 @@ cycle ``s + 2``. The table below gives the controls per phase. ``run`` releases 
 
 .. table:: Phase outputs
 
-   =====  ===  ===  ===  ======  ===============  ===========  ==========
+   =====  ===  ===  ===  ======  ===============  ===========  ============
    Phase  AGC  DC   BLW  Timing  Echo and NEXT    FFE          DFE update
-   =====  ===  ===  ===  ======  ===============  ===========  ==========
+   =====  ===  ===  ===  ======  ===============  ===========  ============
    OFF    -    -    -    -       -                -            -
    HOLD   -    -    -    -       -                -            -
    QSET   run  run  -    -       -                -            -
    QCAN   -    run  -    -       QUIET, CANC_Q    -            -
    TSET   run  run  -    -       -                -            -
+   TDFE   -    run  run  run*    adjoint, CANC_T  -            run
    TADP   -    run  run  run*    adjoint, CANC_T  ``A``        until export
    DTRK   -    run  run  run     adjoint, CANC_D  FFE_FLOOR    -
-   =====  ===  ===  ===  ======  ===============  ===========  ==========
+   =====  ===  ===  ===  ======  ===============  ===========  ============
 
-In TADP the timing loop is held while ``A`` is below ``FFE_FLOOR`` (marked
-``run*``). A loop that runs while the FFE and DFE are far from convergence
-locks away from the phase at which the cancellers were trained in QCAN.
+The timing loop (``run*``) depends on ``ADAPT_CTRL.PRESET_EN``. With
+``PRESET_EN`` set it runs in TDFE and TADP. With ``PRESET_EN`` clear it is held
+in TDFE, and in TADP while ``A`` is below ``FFE_FLOOR``, because a loop that
+runs while the FFE and DFE are far from convergence locks away from the phase
+at which the cancellers were trained in QCAN. A preset start gives correct
+decisions from the first TDFE strobe, so the loop can follow the far-end
+signal from there.
 
 The canceller error source is the QUIET source while the current mode is
 QUIET and the adjoint source otherwise, in every phase. The echo, NEXT, FFE
 and DFE updates also need their ``ADAPT_CTRL`` enable bits. The canceller step shift is the phase's ``CANC_*`` field plus
-``log2 S`` of the current rate. ``A`` is set to ``FFE_START`` when TADP is
-entered and increments by one every ``ANNEAL`` strobes of TADP while it is
+``log2 S`` of the current rate. The DFE step is ``DFE_SHIFT`` in TDFE and
+TADP. ``A`` is set to ``FFE_START`` when TADP is entered, from TSET or from
+TDFE, and increments by one every ``ANNEAL`` strobes of TADP while it is
 below ``FFE_FLOOR``; the anneal timer counts only then. ``A`` keeps its value
 outside TADP (0 after reset) and ``SUPER_STATUS`` shows it.
 
-With ``ADAPT_CTRL.SCHED_EN`` clear the schedule still runs but drives no
-holds and no hold-off: every loop follows its ``CTRL`` bit alone, the
-cancellers adapt in QUIET (QUIET source, ``CANC_Q``), TRAIN (adjoint,
+With ``ADAPT_CTRL.SCHED_EN`` clear the schedule still runs, TDFE included, but
+drives no holds and no hold-off: every loop follows its ``CTRL`` bit alone,
+the cancellers adapt in QUIET (QUIET source, ``CANC_Q``), TRAIN (adjoint,
 ``CANC_T``) and DATA (adjoint, ``CANC_D``), the FFE in TRAIN and DATA at
 ``FFE_FLOOR``, and the DFE in TRAIN, each when its enable bit is set. No
-initialization and no export take place.
+initialization, no export and no restart take place.
+
+The training controls ``train_ctl_t`` leave ``dk_super`` from a register
+beside the adaptation controls. In every cycle ``t`` their ``preset`` and
+``ffe_pc`` bits are ``ADAPT_CTRL.PRESET_EN`` and ``ADAPT_CTRL.FFE_PC`` as they
+stood in cycle ``t - 1``, in every phase.
+
+A timing slave acquires the frequency of the far-end signal in TRAIN. The
+loop starts with ``IN = 0`` after reset, and its detector error is 0 in QUIET,
+so nothing is learnt before TRAIN. With ``PRESET_EN`` set, the loop shifts
+``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 2 and the other registers at
+their reset values, the block trains through the schedule from reset with a
+residual frequency error of the far-end signal against ``clk_i``, of either
+sign, within the limits of the table below. The error is taken from the first TRAIN strobe on.
+The echo and NEXT paths are synchronous to the block's own transmit symbols
+and carry no frequency error. A loop that follows the error moves its
+unwrapped phase with it, so the phase that the error accumulates over TRAIN
+and DATA, plus the channel's own sampling phase, must stay inside the
+timing-loss limit of section 6.3.
+
+.. table:: Residual frequency error tolerated in training
+
+   ======  ==========  ===========  ======================
+   Rate    Build       Tolerance    Phase per vector
+   ======  ==========  ===========  ======================
+   10G     full        20 ppm       0.041 codes
+   5G      full        20 ppm       0.041 codes
+   2.5G    full        20 ppm       0.041 codes
+   5G      ap          20 ppm       0.020 codes
+   2.5G    ap          20 ppm       0.020 codes
+   ======  ==========  ===========  ======================
+
+The loop is held for ``HOLDOFF + T_SETTLE`` strobes between the TRAIN entry
+and TDFE, 320 strobes at the reset values, in which the phase moves by about
+13 codes at 20 ppm in the full build.
 
 13.3 Initialization
 -------------------
 
-At the strobe that enters TSET, when ``SCHED_EN`` is set, the supervisor
-initializes the equalizers of every pair in the following cycle: with
-``FFE_EN`` set every FFE tap becomes 0 except the cursor tap, which becomes
-``FFE_INIT * 2^8`` (the filter value ``FFE_INIT``), and with ``DFE_EN`` set
-every DFE tap becomes 0.
+When ``SCHED_EN`` is set the supervisor initializes the equalizers of every
+pair with one-cycle pulses (``ffe_init``, ``dfe_init``) in the cycle after a
+strobe of TSET, which depends on ``ADAPT_CTRL.PRESET_EN``:
 
-13.4 Export trigger
--------------------
+* With ``PRESET_EN`` clear, the strobe that enters TSET gives the cursor-only
+  start. With ``FFE_EN`` set every FFE tap becomes 0 except the cursor tap,
+  which becomes ``FFE_INIT * 2^8`` (the filter value ``FFE_INIT``), and with
+  ``DFE_EN`` set every DFE tap becomes 0.
+* With ``PRESET_EN`` set, the strobe at which TSET ends after its
+  ``T_SETTLE`` strobes (entering TDFE or TADP) gives the preset start. With
+  ``FFE_EN`` set every FFE tap and with ``DFE_EN`` set every DFE tap is
+  loaded from its preset word (section 8.2).
 
-In TADP, with ``SCHED_EN`` and ``DFE_EN`` set, ``A`` equal to ``FFE_FLOOR``
-and no export started since TADP was entered, each strobe cycle counts a
-dwell counter ``D`` up when the ``MSE`` register of every pair is below
-``EXPORT_MSE`` and clears it in every other strobe cycle, whichever condition
-fails. With ``FFE_START`` above ``FFE_FLOOR``, ``A`` never equals the floor and
-no export takes place. The trigger holds in a strobe cycle
-that samples TRAIN in which the condition holds and ``D + 1 >= EXPORT_DWELL``,
-and the export starts in the next cycle (section 12.6). One export is made
-per TADP phase, and no trigger is judged while an export runs. An aborted
-export is not retried until TRAIN is entered again.
+Each initialization uses ``SCHED_EN``, ``FFE_EN``, ``DFE_EN`` and
+``PRESET_EN`` as they stand in its strobe cycle, and the ``preset`` bit of the
+training controls in the pulse cycle carries the same ``PRESET_EN``. A
+``PRESET_EN`` change during TSET can therefore give both initializations or
+neither. The preset start is taken at the end of TSET, so that after a restart
+(section 13.5) the host can write the presets of another cable class while
+TSET lasts.
+
+13.4 Export trigger and guard
+-----------------------------
+
+In TADP, with ``SCHED_EN`` and ``DFE_EN`` set, ``A`` equal to ``FFE_FLOOR``,
+no export started since TADP was entered and the schedule not stopped
+(section 13.5), each strobe cycle counts a dwell counter ``D`` up when the
+``MSE`` register of every pair is below ``EXPORT_MSE`` and clears it in every
+other strobe cycle, whichever condition fails. With ``FFE_START`` above
+``FFE_FLOOR``, ``A`` never equals the floor and no export takes place. The
+trigger holds in a strobe cycle that samples TRAIN in which the condition
+holds and ``D + 1 >= EXPORT_DWELL``, and no trigger is judged while an export
+runs. One export is made per TADP phase. An aborted export is not retried
+until TRAIN is entered again.
+
+The export guard is judged in every strobe cycle ``s`` in which the trigger
+holds. When it passes, the export starts in the next cycle (section 12.6).
+When it fails, no export starts and the schedule restarts or stops (section
+13.5). Each enabled rule of the table below must pass on every pair. The rules
+are evaluated in cycle ``s - 1`` and registered, from the measures of section
+11, the DFE filter bits and the fields of ``GUARD_GAIN``, ``GUARD_CTRL`` and
+``ADAPT_CTRL.PRESET_EN`` as they stand in cycle ``s - 1``.
+
+.. table:: Export guard rules
+
+   =====  =======================  ==============================================
+   Rule   Enabled by               Passes on pair ``p`` when
+   =====  =======================  ==============================================
+   GAIN   ``GAIN_EN``              ``GAIN_MIN <= gain_o <= GAIN_MAX``
+   MAIN   ``MAIN_EN``              ``main_tap_o`` is 1
+   B1     ``B1_EN`` and            ``|b[1] - b1_preset_o| <= B1_WINDOW``
+          ``PRESET_EN``
+   =====  =======================  ==============================================
+
+``gain_o`` and ``b1_preset_o`` are signed, ``GAIN_MIN``, ``GAIN_MAX`` and
+``B1_WINDOW`` unsigned, and ``b[1]`` is ``Bd[1] >>> 8`` of the pair (section
+12.5). Every difference and comparison is exact. With no rule enabled the
+guard always passes, and the export follows the MSE trigger alone.
 
 ``ADAPT_CTRL`` and the step fields reach the controls one cycle after they
-apply to the schedule (section 13.2). The initialization pulses use ``SCHED_EN``, ``FFE_EN`` and ``DFE_EN`` as they stand
-in the strobe cycle that enters TSET.
+apply to the schedule (section 13.2).
+
+13.5 Restart and training limit
+-------------------------------
+
+A training attempt that does not export a set which passes the guard is
+restarted from TSET, so the initialization of section 13.3 runs again. The
+schedule keeps a training timer ``U`` (24 bits), a restart count ``Rc`` and
+a stop flag. All three are 0 after reset and become 0 at the end of every
+strobe or flush cycle whose next phase is OFF or HOLD, so ``Rc`` counts the
+restarts since TRAIN was entered from HOLD. ``U`` also becomes 0 whenever TSET
+is entered. At the end of each strobe cycle in TDFE or TADP without a mode
+change and without a restart ``U`` increments, and it stops at ``2^24 - 1``.
+
+In a strobe cycle ``s`` in TDFE or TADP without a mode change, with
+``SCHED_EN`` set and the stop flag clear, a retry is due when either of the
+following holds, with ``SCHED_EN``, ``TRAIN_LIMIT`` and ``RESTART_LIMIT`` as
+they stand in cycle ``s``:
+
+* the export guard fails (section 13.4),
+* ``TRAIN_LIMIT`` is not 0, ``U + 1 >= TRAIN_LIMIT * 256``, no export runs
+  (``ex_valid_o`` low in cycle ``s``), no export starts at ``s``, and the
+  phase is TDFE or no export has started since TADP was entered.
+
+A due retry is a restart when ``Rc < RESTART_LIMIT``. The phase becomes TSET
+with ``T = 0`` and ``U = 0``, and ``Rc`` increments. ``A`` keeps its value
+until TADP is entered again. Otherwise the schedule stops: the stop flag is
+set, the phase and ``T`` go on as if no retry were due (TDFE still goes to
+TADP and ``A`` still anneals), and the full-retrain request of section 15.5 is
+raised. No trigger, guard or limit is judged while the stop flag is set, so
+no export follows in this TRAIN. A ``RESTART_LIMIT`` of 0 stops at the first
+due retry.
+
+The events are reported in cycle ``s + 1``, also when it is a flush cycle:
+``guard_fail`` for every failed guard (counted in ``GUARD_FAIL_CNT``),
+``restart`` for every restart (counted in ``RESTART_CNT``, interrupt bit
+``RESTART``), and for a stop the ``full_retrain`` event of section 15.5. One
+strobe gives at most one retry, whichever condition causes it.
 
 14 Checkpoint store
 ===================
@@ -1715,8 +1847,9 @@ request falls at the same time. An acknowledge collected at the strobe at
 which the timeout ends wins and enters READAPT.
 
 ``full_retrain_o`` rises at the end of the cycle after the strobe that enters
-FULL, and at the end of the cycle after the flush cycle of a rate change while
-the current mode is not OFF, whatever ``REC_EN`` is. It falls at the end of a
+FULL, at the end of the cycle after the flush cycle of a rate change while
+the current mode is not OFF, whatever ``REC_EN`` is, and at the end of the
+cycle after a strobe at which the training schedule stops (section 13.5). It falls at the end of a
 strobe cycle that samples OFF or QUIET, as after an incomplete precoder set
 (section 4.4), except when it rises at the end of the same cycle. A rate
 change thus flushes (section 2.2), takes the step sizes of the new rate
@@ -1751,8 +1884,10 @@ entry into ROLLBACK), ``fast_retrain`` (the entry into FR_REQ),
 after their cause, also when that cycle is a flush cycle, and ``dk_regs``
 counts them at its end. The events of ``dk_ckpt`` are counted in a flush
 cycle too. ``full_retrain``
-is reported for the entry into FULL and for the flush cycle of a rate change
-outside OFF, also while ``full_retrain_o`` is already high.
+is reported for the entry into FULL, for the flush cycle of a rate change
+outside OFF and for a stop of the training schedule (section 13.5), also
+while ``full_retrain_o`` is already high. The stop reaches the same request
+whatever ``REC_EN`` and the recovery state are.
 
 From the strobe that declares the first divergence of an episode, the block
 is within ``B`` clocks in WATCH with ``X`` clear, or has raised ``fr_req_o`` or
