@@ -376,6 +376,8 @@ package dk_pkg;
     logic done;
     logic aborted;
     logic limit;
+    logic guard_fail;  // export guard failed at the trigger
+    logic restart;     // training restarted from TSET
   } exp_evt_t;
 
   // SUPER_STATUS fields
