@@ -166,6 +166,7 @@ module dk_export
       limited_q    <= 1'b0;
     end else begin
       limit_word_q  <= load && word_limited;
+      evt_q         <= '0;
       evt_q.done    <= finish;
       evt_q.aborted <= abort;
       evt_q.limit   <= limit_word_q;

@@ -25,6 +25,7 @@ module dk_recov
   input  logic                              tim_sat_i,
   input  logic [NumPairs-1:0]               tloss_i,
   input  logic                              fr_ack_i,
+  input  logic                              train_stop_i,
   input  ckpt_evt_t                         ckpt_evt_i,
   input  ckpt_status_t                      ckpt_status_i,
   output ckpt_cmd_t                         ckpt_cmd_o,
@@ -510,8 +511,9 @@ module dk_recov
   logic     full_retrain_set;
   logic     full_retrain_set_q;
 
-  // the flush cycle of a rate change raises the request whatever REC_EN is
-  assign full_retrain_set = (flush && (ctrl_i.mode != ModeOff)) || enter_full;
+  // The flush cycle of a rate change and a stopped training schedule raise
+  // the request whatever REC_EN is.
+  assign full_retrain_set = (flush && (ctrl_i.mode != ModeOff)) || enter_full || train_stop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

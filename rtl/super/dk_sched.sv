@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_sched.sv : training schedule, adaptation controls and export trigger
+// dk_sched.sv : training schedule, controls, export trigger and guard
 // ============================================================================
 
 `include "dk_assert.svh"
@@ -14,20 +14,36 @@ module dk_sched
   input  ctrl_t                                     ctrl_i,
   input  mode_e                                     mode_i,
   input  cfg_t                                      cfg_i,
+  input  train_cfg_t                                train_cfg_i,
   input  logic   [      NumPairs-1:0][MseWidth-1:0] mse_i,
   input  logic                                      export_busy_i,
   input  logic                                      freeze_next_i,
   input  logic                                      readapt_next_i,
+
+  // export guard measures
+  input  logic   [NumPairs-1:0]                     main_tap_i,
+  input  logic   [NumPairs-1:0][GuardGainWidth-1:0] gain_i,
+  input  logic   [NumPairs-1:0][  DfeFiltWidth-1:0] b1_i,
+  input  logic   [NumPairs-1:0][  DfeFiltWidth-1:0] b1_preset_i,
+
   output adapt_t                                    adapt_o,
+  output train_ctl_t                                train_o,
   output phase_e                                    phase_o,
   output logic   [AdaptStepWidth-1:0]               ffe_shift_o,
-  output logic                                      export_start_o
+  output logic                                      export_start_o,
+  output logic                                      guard_fail_o,
+  output logic                                      restart_o,
+  output logic                                      stop_o
 );
 
   localparam int unsigned TimerWidth = 16;
+  localparam int unsigned TrainWidth = 24;
+  localparam int unsigned RestartWidth = 4;
 
   typedef logic [TimerWidth-1:0] timer_t;
   typedef logic [TimerWidth:0] timer_ext_t;
+  typedef logic [TrainWidth-1:0] train_t;
+  typedef logic [TrainWidth:0] train_ext_t;
 
   logic strobe;
   logic flush;
@@ -51,12 +67,15 @@ module dk_sched
   logic                        timer_done;
   logic                        enter_tset;
   logic                        enter_tadp;
+  logic                        end_tset;
+  logic                        restart;
 
   always_comb begin
     case (phase_q)
       PhaseHold: limit = cfg_i.holdoff;
       PhaseQset: limit = cfg_i.q_settle;
       PhaseTset: limit = cfg_i.t_settle;
+      PhaseTdfe: limit = train_cfg_i.ffe_hold;
       default:   limit = cfg_i.anneal;
     endcase
   end
@@ -70,6 +89,7 @@ module dk_sched
     shift_d    = shift_q;
     enter_tset = 1'b0;
     enter_tadp = 1'b0;
+    end_tset   = 1'b0;
 
     if (flush) begin
       phase_d = (ctrl_i.mode == ModeOff) ? PhaseOff : PhaseHold;
@@ -77,14 +97,19 @@ module dk_sched
     end else if (mode_change) begin
       phase_d = (mode_i == ModeOff) ? PhaseOff : PhaseHold;
       timer_d = '0;
+    end else if (restart) begin
+      phase_d    = PhaseTset;
+      timer_d    = '0;
+      enter_tset = 1'b1;
     end else if (strobe) begin
       case (phase_q)
-        PhaseHold, PhaseQset, PhaseTset: begin
+        PhaseHold, PhaseQset, PhaseTset, PhaseTdfe: begin
           if (timer_done) begin
             timer_d = '0;
             case (phase_q)
               PhaseQset: phase_d = PhaseQcan;
-              PhaseTset: phase_d = PhaseTadp;
+              PhaseTset: phase_d = (train_cfg_i.ffe_hold != '0) ? PhaseTdfe : PhaseTadp;
+              PhaseTdfe: phase_d = PhaseTadp;
               default: begin
                 case (ctrl_i.mode)
                   ModeQuiet: phase_d = PhaseQset;
@@ -96,6 +121,7 @@ module dk_sched
             endcase
             enter_tset = (phase_d == PhaseTset);
             enter_tadp = (phase_d == PhaseTadp);
+            end_tset   = (phase_q == PhaseTset);
           end else begin
             timer_d = timer_q + timer_t'(1);
           end
@@ -143,11 +169,14 @@ module dk_sched
 
   timer_t dwell_q;
   logic   started_q;
+  logic   stopped_q;
   logic   freeze_q;
   logic   freeze_d;
   logic   mse_below;
   logic   dwell_done;
   logic   trigger_armed;
+  logic   trigger;
+  logic   guard_fail;
   logic   export_start;
   logic   start_q;
 
@@ -163,10 +192,11 @@ module dk_sched
   assign trigger_armed = strobe && !mode_change && (phase_q == PhaseTadp)
                       && cfg_i.sched_en && cfg_i.dfe_en
                       && (shift_q == cfg_i.ffe_floor)
-                      && !started_q && !export_busy_i;
+                      && !started_q && !export_busy_i && !stopped_q;
 
-  assign dwell_done = (timer_ext_t'(dwell_q) + timer_ext_t'(1)) >= timer_ext_t'(cfg_i.export_dwell);
-  assign export_start = trigger_armed && mse_below && dwell_done;
+  assign dwell_done   = (timer_ext_t'(dwell_q) + timer_ext_t'(1)) >= timer_ext_t'(cfg_i.export_dwell);
+  assign trigger      = trigger_armed && mse_below && dwell_done;
+  assign export_start = trigger && !guard_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,6 +237,121 @@ module dk_sched
   assign export_start_o = start_q;
 
   // ==========================================================================
+  // Export guard
+  // ==========================================================================
+
+  // The rules of every pair are formed and registered in the cycle before
+  // the strobe that judges them, so only an OR of the pair results joins the
+  // trigger path.
+  localparam int unsigned GainExtWidth = GuardGainWidth + 1;
+  localparam int unsigned B1ExtWidth = DfeFiltWidth + 2;
+
+  typedef logic signed [GainExtWidth-1:0] gain_ext_t;
+  typedef logic signed [B1ExtWidth-1:0] b1_ext_t;
+
+  logic [NumPairs-1:0] pair_fail_d;
+  logic [NumPairs-1:0] pair_fail_q;
+
+  always_comb begin
+    gain_ext_t gain;
+    gain_ext_t gain_min;
+    gain_ext_t gain_max;
+    b1_ext_t   b1_over;
+    b1_ext_t   b1_under;
+    logic      gain_ok;
+    logic      b1_ok;
+    for (int p = 0; p < NumPairs; p++) begin
+      gain     = gain_ext_t'($signed(gain_i[p]));
+      gain_min = gain_ext_t'({1'b0, train_cfg_i.gain_min});
+      gain_max = gain_ext_t'({1'b0, train_cfg_i.gain_max});
+      gain_ok  = (gain >= gain_min) && (gain <= gain_max);
+
+      // |b1 - preset| <= window as two three-term sums
+      b1_over  = b1_ext_t'($signed(b1_i[p])) - b1_ext_t'($signed(b1_preset_i[p]))
+               - b1_ext_t'({1'b0, train_cfg_i.b1_window});
+      b1_under = b1_ext_t'($signed(b1_i[p])) - b1_ext_t'($signed(b1_preset_i[p]))
+               + b1_ext_t'({1'b0, train_cfg_i.b1_window});
+      b1_ok    = (b1_over <= 0) && (b1_under >= 0);
+
+      pair_fail_d[p] = (train_cfg_i.gain_en && !gain_ok)
+                    || (train_cfg_i.main_en && !main_tap_i[p])
+                    || (train_cfg_i.b1_en && train_cfg_i.preset_en && !b1_ok);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_fail_q <= '0;
+    end else begin
+      pair_fail_q <= pair_fail_d;
+    end
+  end
+
+  assign guard_fail = trigger && (|pair_fail_q);
+
+  // ==========================================================================
+  // Restart and training limit
+  // ==========================================================================
+
+  train_t                  train_timer_q;
+  logic [RestartWidth-1:0] restarts_q;
+  logic                    judge;
+  logic                    limit_due;
+  logic                    retry;
+  logic                    stop;
+  logic                    guard_fail_q;
+  logic                    restart_q;
+
+  assign judge = strobe && !mode_change && ((phase_q == PhaseTdfe) || (phase_q == PhaseTadp))
+              && cfg_i.sched_en && !stopped_q;
+
+  assign limit_due = judge && (train_cfg_i.train_limit != '0)
+                  && ((train_ext_t'(train_timer_q) + train_ext_t'(1))
+                      >= train_ext_t'({train_cfg_i.train_limit, 8'h00}))
+                  && !export_busy_i && !export_start
+                  && ((phase_q == PhaseTdfe) || !started_q);
+
+  assign retry   = guard_fail || limit_due;
+  assign restart = retry && (restarts_q < train_cfg_i.restart_limit);
+  assign stop    = retry && !(restarts_q < train_cfg_i.restart_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_timer_q <= '0;
+      restarts_q    <= '0;
+      stopped_q     <= 1'b0;
+      guard_fail_q  <= 1'b0;
+      restart_q     <= 1'b0;
+    end else begin
+      guard_fail_q <= guard_fail;
+      restart_q    <= restart;
+
+      if ((phase_d == PhaseOff) || (phase_d == PhaseHold)) begin
+        train_timer_q <= '0;
+        restarts_q    <= '0;
+        stopped_q     <= 1'b0;
+      end else if (strobe) begin
+        if (enter_tset) begin
+          train_timer_q <= '0;
+        end else if (((phase_q == PhaseTdfe) || (phase_q == PhaseTadp)) && !(&train_timer_q)) begin
+          train_timer_q <= train_timer_q + train_t'(1);
+        end
+        if (restart) begin
+          restarts_q <= restarts_q + RestartWidth'(1);
+        end
+        if (stop) begin
+          stopped_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign guard_fail_o = guard_fail_q;
+  assign restart_o    = restart_q;
+  // dk_recov registers the stop into the full-retrain request
+  assign stop_o       = stop;
+
+  // ==========================================================================
   // Adaptation controls
   // ==========================================================================
 
@@ -243,14 +388,23 @@ module dk_sched
     if (cfg_i.sched_en) begin
       agc_run = (phase_d == PhaseQset) || (phase_d == PhaseTset);
       dc_run  = (phase_d != PhaseOff) && (phase_d != PhaseHold);
-      blw_run = (phase_d == PhaseTadp) || (phase_d == PhaseDtrk);
+      blw_run = (phase_d == PhaseTdfe) || (phase_d == PhaseTadp) || (phase_d == PhaseDtrk);
       // The detector of an unconverged FFE and DFE locks away from the phase
-      // the cancellers were trained at, so timing waits for the anneal.
-      tim_run = blw_run && !((phase_d == PhaseTadp) && (shift_d < cfg_i.ffe_floor));
+      // the cancellers were trained at, so from the cursor-only start timing
+      // waits for the anneal. A preset start decides well from TDFE on.
+      tim_run = blw_run;
+      if (!train_cfg_i.preset_en) begin
+        tim_run = blw_run && (phase_d != PhaseTdfe)
+               && !((phase_d == PhaseTadp) && (shift_d < cfg_i.ffe_floor));
+      end
       case (phase_d)
         PhaseQcan: begin
           canc_run   = 1'b1;
           canc_step  = cfg_i.canc_q_shift;
+        end
+        PhaseTdfe: begin
+          canc_run = 1'b1;
+          dfe_run  = 1'b1;
         end
         PhaseTadp: begin
           canc_run = 1'b1;
@@ -301,8 +455,15 @@ module dk_sched
     end
   end
 
-  adapt_t adapt_d;
-  adapt_t adapt_q;
+  // cursor-only start on entering TSET, preset start on leaving it
+  logic init;
+
+  assign init = cfg_i.sched_en && (train_cfg_i.preset_en ? end_tset : enter_tset);
+
+  adapt_t     adapt_d;
+  adapt_t     adapt_q;
+  train_ctl_t train_d;
+  train_ctl_t train_q;
 
   always_comb begin
     adapt_d            = '0;
@@ -317,24 +478,33 @@ module dk_sched
                        + CancShiftWidth'(strobe_shift(ctrl_i.rate, ApBuild));
     adapt_d.ffe_en     = ffe_run && cfg_i.ffe_en;
     adapt_d.ffe_shift  = ffe_step;
-    adapt_d.ffe_init   = enter_tset && cfg_i.sched_en && cfg_i.ffe_en;
+    adapt_d.ffe_init   = init && cfg_i.ffe_en;
     adapt_d.dfe_en     = cfg_i.dfe_en;
     // Updates stop from the start cycle on, so every exported word sees
     // the taps of that cycle.
     adapt_d.dfe_upd    = dfe_run && cfg_i.dfe_en && !freeze_d;
     adapt_d.dfe_shift  = cfg_i.dfe_shift;
-    adapt_d.dfe_init   = enter_tset && cfg_i.sched_en && cfg_i.dfe_en;
+    adapt_d.dfe_init   = init && cfg_i.dfe_en;
+  end
+
+  always_comb begin
+    train_d        = '0;
+    train_d.preset = train_cfg_i.preset_en;
+    train_d.ffe_pc = train_cfg_i.ffe_pc;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adapt_q <= '0;
+      train_q <= '0;
     end else begin
       adapt_q <= adapt_d;
+      train_q <= train_d;
     end
   end
 
   assign adapt_o = adapt_q;
+  assign train_o = train_q;
 
   // loop and conditioning fields belong to other units
   logic unused_cfg;
@@ -351,12 +521,20 @@ module dk_sched
                                          (ctrl_i.strobe || ctrl_i.flush), clk_i, rst_ni)
   `DK_ASSERT(a_timer_on_strobe_or_flush, (timer_q != $past(timer_q)) |-> $past
                                          (ctrl_i.strobe || ctrl_i.flush), clk_i, rst_ni)
-  `DK_ASSERT(a_phase_legal, phase_q <= PhaseDtrk, clk_i, rst_ni)
+  `DK_ASSERT(a_training_in_train, ((phase_q == PhaseTset) || (phase_q == PhaseTdfe)
+             || (phase_q == PhaseTadp)) |-> (ctrl_i.mode == ModeTrain), clk_i, rst_ni)
   `DK_ASSERT(a_off_only_in_off, (phase_q == PhaseOff) |-> (ctrl_i.mode == ModeOff), clk_i, rst_ni)
   `DK_ASSERT(a_start_in_tadp, export_start |-> (phase_q == PhaseTadp) && (mode_i == ModeTrain),
              clk_i, rst_ni)
   `DK_ASSERT(a_no_update_frozen, freeze_q |-> !adapt_o.dfe_upd, clk_i, rst_ni)
   `DK_ASSERT(a_init_single_cycle, adapt_o.ffe_init |=> !adapt_o.ffe_init, clk_i, rst_ni)
+  `DK_ASSERT(a_retry_in_training, retry |-> (phase_q == PhaseTdfe) || (phase_q == PhaseTadp),
+             clk_i, rst_ni)
+  `DK_ASSERT(a_restart_enters_tset, restart |=> (phase_q == PhaseTset) && (timer_q == '0),
+             clk_i, rst_ni)
+  `DK_ASSERT(a_one_retry_outcome, !(restart && stop), clk_i, rst_ni)
+  `DK_ASSERT(a_no_start_stopped, stopped_q |-> !export_start, clk_i, rst_ni)
+  `DK_ASSERT(a_no_start_on_fail, guard_fail |-> !export_start, clk_i, rst_ni)
   `DK_ASSERT(
       a_no_holds_unscheduled,
     !cfg_i.sched_en && !freeze_next_i |=> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),

@@ -20,7 +20,7 @@ module dk_super
   input logic [NumPairs-1:0][ DfeTaps-1:0][DfeFiltWidth-1:0] dfe_taps_i,
   input train_cfg_t                                          train_cfg_i,
   input logic [NumPairs-1:0]                                 ffe_main_tap_i,
-  input logic [NumPairs-1:0][GuardGainWidth-1:0]                  dfe_gain_i,
+  input logic [NumPairs-1:0][GuardGainWidth-1:0]             dfe_gain_i,
   input logic [NumPairs-1:0][DfeFiltWidth-1:0]               dfe_b1_preset_i,
 
   // recovery inputs
@@ -68,6 +68,18 @@ module dk_super
   logic                        export_active;
   logic                        freeze_next;
   logic                        readapt_next;
+  logic                        guard_fail;
+  logic                        restart;
+  logic                        train_stop;
+
+  // tap 1 filter bits of every pair for the guard
+  logic [NumPairs-1:0][DfeFiltWidth-1:0] dfe_b1;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      dfe_b1[p] = dfe_taps_i[p][0];
+    end
+  end
 
   // ==========================================================================
   // Training schedule
@@ -81,14 +93,23 @@ module dk_super
     .ctrl_i        (ctrl_i),
     .mode_i        (mode_i),
     .cfg_i         (cfg_i),
+    .train_cfg_i   (train_cfg_i),
     .mse_i         (mse_i),
     .export_busy_i (export_active),
     .freeze_next_i (freeze_next),
     .readapt_next_i(readapt_next),
+    .main_tap_i    (ffe_main_tap_i),
+    .gain_i        (dfe_gain_i),
+    .b1_i          (dfe_b1),
+    .b1_preset_i   (dfe_b1_preset_i),
     .adapt_o       (adapt_o),
+    .train_o       (train_o),
     .phase_o       (phase),
     .ffe_shift_o   (ffe_shift),
-    .export_start_o(export_start)
+    .export_start_o(export_start),
+    .guard_fail_o  (guard_fail),
+    .restart_o     (restart),
+    .stop_o        (train_stop)
   );
 
   // ==========================================================================
@@ -122,6 +143,7 @@ module dk_super
     .tim_sat_i         (tim_sat_i),
     .tloss_i           (tloss_i),
     .fr_ack_i          (fr_ack_i),
+    .train_stop_i      (train_stop),
     .ckpt_evt_i        (ckpt_evt_i),
     .ckpt_status_i     (ckpt_status_i),
     .ckpt_cmd_o        (ckpt_cmd_o),
@@ -146,6 +168,8 @@ module dk_super
   // Export engine
   // ==========================================================================
 
+  exp_evt_t export_evt;
+
   dk_export u_export (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -159,12 +183,19 @@ module dk_super
     .ex_tap_o  (ex_tap_o),
     .ex_coef_o (ex_coef_o),
     .ex_last_o (ex_last_o),
-    .evt_o     (evt_o),
+    .evt_o     (export_evt),
     .active_o  (export_active),
     .done_o    (status_o.done),
     .aborted_o (status_o.aborted),
     .limited_o (status_o.limited)
   );
+
+  // export events beside the registered guard and restart events
+  always_comb begin
+    evt_o            = export_evt;
+    evt_o.guard_fail = guard_fail;
+    evt_o.restart    = restart;
+  end
 
   assign status_o.phase     = phase;
   assign status_o.ffe_shift = ffe_shift;
@@ -182,11 +213,5 @@ module dk_super
     a_rollback_frozen,
     (rec_status_o.state == RecRollback) |-> !(adapt_o.echo_en || adapt_o.next_en
              || adapt_o.ffe_en || adapt_o.dfe_upd), clk_i, rst_ni)
-
-  // training controls and export guard, not built yet
-  assign train_o = '0;
-
-  logic unused_train;
-  assign unused_train = ^{train_cfg_i, ffe_main_tap_i, dfe_gain_i, dfe_b1_preset_i};
 
 endmodule
