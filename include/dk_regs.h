@@ -69,6 +69,11 @@ extern "C" {
 #define DK_REG_FAST_RETRAIN_CNT   0x0CCu
 #define DK_REG_FULL_RETRAIN_CNT   0x0D0u
 #define DK_REG_ACK_IGNORED_CNT    0x0D4u
+#define DK_REG_SCHED_TRAIN        0x0D8u
+#define DK_REG_GUARD_GAIN         0x0DCu
+#define DK_REG_GUARD_CTRL         0x0E0u
+#define DK_REG_GUARD_FAIL_CNT     0x0E4u
+#define DK_REG_RESTART_CNT        0x0E8u
 
 /* pair register block */
 #define DK_NUM_PAIRS              4u
@@ -117,15 +122,18 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_RST_TIM_LIMIT          0x00000002u
 #define DK_RST_MSE_TARGET         0x00000D9Au
 #define DK_RST_ADAPT_CTRL         0x00000000u
-#define DK_RST_CANC_STEP          0x000A0A07u
-#define DK_RST_FFE_STEP           0x00060B08u
-#define DK_RST_CANC_STEP_LIVE     0x000A0A07u
-#define DK_RST_FFE_STEP_LIVE      0x00060B08u
-#define DK_RST_SCHED_HOLD         0x08000040u
-#define DK_RST_SCHED_SETTLE       0x04000400u
+#define DK_RST_CANC_STEP          0x000D0C06u
+#define DK_RST_FFE_STEP           0x00050B08u
+#define DK_RST_CANC_STEP_LIVE     0x000D0C06u
+#define DK_RST_FFE_STEP_LIVE      0x00050B08u
+#define DK_RST_SCHED_HOLD         0x10000040u
+#define DK_RST_SCHED_SETTLE       0x01000100u
 #define DK_RST_FFE_INIT           0x00004000u
-#define DK_RST_EXPORT_MSE         0x00000400u
-#define DK_RST_EXPORT_DWELL       0x00000100u
+#define DK_RST_EXPORT_MSE         0x00000C00u
+#define DK_RST_EXPORT_DWELL       0x00004000u
+#define DK_RST_SCHED_TRAIN        0x00002000u
+#define DK_RST_GUARD_GAIN         0x05A00360u
+#define DK_RST_GUARD_CTRL         0x08000307u
 #define DK_RST_SUPER_STATUS       0x00000000u
 #define DK_RST_COEF_ADDR          0x00000000u
 #define DK_RST_COEF_WDATA         0x00000000u
@@ -234,9 +242,11 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_ADAPT_CTRL_NEXT_EN     0x00000002u
 #define DK_ADAPT_CTRL_FFE_EN      0x00000004u
 #define DK_ADAPT_CTRL_DFE_EN      0x00000008u
+#define DK_ADAPT_CTRL_PRESET_EN   0x00000010u
+#define DK_ADAPT_CTRL_FFE_PC      0x00000020u
 #define DK_ADAPT_CTRL_SCHED_EN    0x00000100u
 #define DK_ADAPT_CTRL_REC_EN      0x00000200u
-#define DK_ADAPT_CTRL_MASK        0x0000030Fu
+#define DK_ADAPT_CTRL_MASK        0x0000033Fu
 
 /* CANC_STEP and CANC_STEP_LIVE */
 #define DK_CANC_STEP_Q_SHIFT      0u
@@ -276,6 +286,32 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_EXPORT_DWELL_SHIFT     0u
 #define DK_EXPORT_DWELL_MASK      0x0000FFFFu
 
+/* SCHED_TRAIN, TDFE length in strobes and the training limit in units of
+ * DK_TRAIN_LIMIT_UNIT strobes, 0 for none */
+#define DK_SCHED_TRAIN_FFE_HOLD_SHIFT     0u
+#define DK_SCHED_TRAIN_FFE_HOLD_MASK      0x0000FFFFu
+#define DK_SCHED_TRAIN_LIMIT_SHIFT        16u
+#define DK_SCHED_TRAIN_LIMIT_MASK         0xFFFF0000u
+#define DK_TRAIN_LIMIT_UNIT               256u
+
+/* GUARD_GAIN, cursor gain limits in 1/128 level (1152 for a gain of 1) */
+#define DK_GUARD_GAIN_MIN_SHIFT           0u
+#define DK_GUARD_GAIN_MIN_MASK            0x00000FFFu
+#define DK_GUARD_GAIN_MAX_SHIFT           16u
+#define DK_GUARD_GAIN_MAX_MASK            0x0FFF0000u
+#define DK_GUARD_GAIN_MASK                0x0FFF0FFFu
+#define DK_GUARD_GAIN_UNITY               1152u
+
+/* GUARD_CTRL, the B1 window in precoder LSB (Q3.13) */
+#define DK_GUARD_CTRL_GAIN_EN             0x00000001u
+#define DK_GUARD_CTRL_MAIN_EN             0x00000002u
+#define DK_GUARD_CTRL_B1_EN               0x00000004u
+#define DK_GUARD_CTRL_RESTART_LIMIT_SHIFT 8u
+#define DK_GUARD_CTRL_RESTART_LIMIT_MASK  0x00000F00u
+#define DK_GUARD_CTRL_B1_WINDOW_SHIFT     16u
+#define DK_GUARD_CTRL_B1_WINDOW_MASK      0x3FFF0000u
+#define DK_GUARD_CTRL_MASK                0x3FFF0F07u
+
 /* SUPER_STATUS */
 #define DK_SUPER_STATUS_PHASE_SHIFT   0u
 #define DK_SUPER_STATUS_PHASE_MASK    0x00000007u
@@ -294,6 +330,7 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_PHASE_TSET             4u
 #define DK_PHASE_TADP             5u
 #define DK_PHASE_DTRK             6u
+#define DK_PHASE_TDFE             7u
 
 /* COEF_ADDR */
 #define DK_COEF_ADDR_WORD_SHIFT   0u
@@ -415,7 +452,8 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_IRQ_FAST_RETRAIN       0x00008000u
 #define DK_IRQ_FULL_RETRAIN       0x00010000u
 #define DK_IRQ_ACK_IGNORED        0x00020000u
-#define DK_IRQ_MASK               0x0003FFFFu
+#define DK_IRQ_RESTART            0x00040000u
+#define DK_IRQ_MASK               0x0007FFFFu
 
 /* ============================================================================
  * Coefficient bus word addresses
@@ -427,12 +465,14 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_CBUS_NEXT_BASE         0x100u
 #define DK_CBUS_NEXT_STRIDE       0x040u
 #define DK_CBUS_FFE_BASE          0x1C0u
+#define DK_CBUS_FFE_PRESET_BASE   0x1E0u
 #define DK_CBUS_THP_BASE          0x200u
 #define DK_CBUS_AGC_GAIN          0x240u
 #define DK_CBUS_DC_ACC            0x241u
 #define DK_CBUS_BLW_ACC           0x242u
 #define DK_CBUS_TIM_OFFSET        0x250u
 #define DK_CBUS_DFE_BASE          0x300u
+#define DK_CBUS_DFE_PRESET_BASE   0x340u
 #define DK_CBUS_TIM_PHASE         0x1000u
 #define DK_CBUS_TIM_INTEG         0x1001u
 
@@ -467,6 +507,8 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_CBUS_BLW(p)            (DK_CBUS_PAIR(p) + DK_CBUS_BLW_ACC)
 #define DK_CBUS_OFFSET(p)         (DK_CBUS_PAIR(p) + DK_CBUS_TIM_OFFSET)
 #define DK_CBUS_DFE(p, k)         (DK_CBUS_PAIR(p) + DK_CBUS_DFE_BASE + (uint32_t)(k))
+#define DK_CBUS_FFE_PRESET(p, k)  (DK_CBUS_PAIR(p) + DK_CBUS_FFE_PRESET_BASE + (uint32_t)(k))
+#define DK_CBUS_DFE_PRESET(p, k)  (DK_CBUS_PAIR(p) + DK_CBUS_DFE_PRESET_BASE + (uint32_t)(k))
 
 static inline uint32_t dk_cbus_echo(unsigned pair, unsigned tap)
 {
@@ -495,6 +537,17 @@ static inline uint32_t dk_cbus_dfe(unsigned pair, unsigned tap)
     return DK_CBUS_DFE(pair, tap);
 }
 
+/* presets have the format of their taps, DFE presets are numbered 1 to 48 */
+static inline uint32_t dk_cbus_ffe_preset(unsigned pair, unsigned tap)
+{
+    return DK_CBUS_FFE_PRESET(pair, tap);
+}
+
+static inline uint32_t dk_cbus_dfe_preset(unsigned pair, unsigned tap)
+{
+    return DK_CBUS_DFE_PRESET(pair, tap);
+}
+
 static inline uint32_t dk_cbus_tim_offset(unsigned pair)
 {
     return DK_CBUS_OFFSET(pair);
@@ -520,6 +573,12 @@ static inline bool dk_cbus_mapped(uint32_t addr, bool ap_build)
         return ((offset - DK_CBUS_NEXT_BASE) % DK_CBUS_NEXT_STRIDE) < next_taps;
     }
     if (offset < DK_CBUS_FFE_BASE + DK_FFE_TAPS) {
+        return true;
+    }
+    if (offset >= DK_CBUS_FFE_PRESET_BASE && offset < DK_CBUS_FFE_PRESET_BASE + DK_FFE_TAPS) {
+        return true;
+    }
+    if (offset > DK_CBUS_DFE_PRESET_BASE && offset <= DK_CBUS_DFE_PRESET_BASE + DK_DFE_TAPS) {
         return true;
     }
     if (offset > DK_CBUS_THP_BASE && offset <= DK_CBUS_THP_BASE + DK_THP_TAPS) {

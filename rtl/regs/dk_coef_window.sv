@@ -41,6 +41,10 @@ module dk_coef_window
   localparam int unsigned AutoIncBit = 31;
   localparam logic [31:0] AddrMask   = 32'h8000_1FFF;
 
+  // preset words of the FFE and DFE taps
+  localparam logic [9:0] FfePresetBase = 10'h1e0;
+  localparam logic [9:0] DfePresetBase = 10'h340;
+
   // request register, arbiter register, then the holder's two cycles
   localparam int unsigned ReadDepth = CbusLatency + 2;
 
@@ -61,6 +65,12 @@ module dk_coef_window
       return 32'(offset[5:0]) < NextTaps;
     end
     if (offset < CbusFfeBase + 10'(FfeTaps)) begin
+      return 1'b1;
+    end
+    if ((offset >= FfePresetBase) && (offset < FfePresetBase + 10'(FfeTaps))) begin
+      return 1'b1;
+    end
+    if ((offset > DfePresetBase) && (offset <= DfePresetBase + 10'(DfeTaps))) begin
       return 1'b1;
     end
     if ((offset > CbusThpBase) && (offset <= CbusThpBase + 10'(ThpTaps))) begin

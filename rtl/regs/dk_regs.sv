@@ -70,13 +70,16 @@ module dk_regs
   localparam logic [31:0] ImpCfgReset     = 32'h0040_0000;
   localparam logic [31:0] TimLimitReset   = 32'h0000_0002;
   localparam logic [31:0] MseTargetReset  = 32'h0000_0D9A;
-  localparam logic [31:0] CancStepReset   = 32'h000A_0A07;
-  localparam logic [31:0] FfeStepReset    = 32'h0006_0B08;
-  localparam logic [31:0] SchedHoldReset  = 32'h0800_0040;
-  localparam logic [31:0] SchedSetReset   = 32'h0400_0400;
+  localparam logic [31:0] CancStepReset   = 32'h000D_0C06;
+  localparam logic [31:0] FfeStepReset    = 32'h0005_0B08;
+  localparam logic [31:0] SchedHoldReset  = 32'h1000_0040;
+  localparam logic [31:0] SchedSetReset   = 32'h0100_0100;
   localparam logic [31:0] FfeInitReset    = 32'h0000_4000;
-  localparam logic [31:0] ExpMseReset     = 32'h0000_0400;
-  localparam logic [31:0] ExpDwellReset   = 32'h0000_0100;
+  localparam logic [31:0] ExpMseReset     = 32'h0000_0C00;
+  localparam logic [31:0] ExpDwellReset   = 32'h0000_4000;
+  localparam logic [31:0] SchedTrainReset = 32'h0000_2000;
+  localparam logic [31:0] GuardGainReset  = 32'h05A0_0360;
+  localparam logic [31:0] GuardCtrlReset  = 32'h0800_0307;
   localparam logic [31:0] RecCeilReset    = 32'h0000_11EC;
   localparam logic [31:0] RecDivReset     = 32'h2000_0100;
   localparam logic [31:0] RecSatReset     = 32'h0040_0400;
@@ -92,7 +95,7 @@ module dk_regs
   localparam logic [31:0] ImpCfgMask      = 32'hFFFF_03FF;
   localparam logic [31:0] TimLimitMask    = 32'h0000_0007;
   localparam logic [31:0] MseTargetMask   = 32'h00FF_FFFF;
-  localparam logic [31:0] AdaptCtrlMask   = 32'h0000_030F;
+  localparam logic [31:0] AdaptCtrlMask   = 32'h0000_033F;
   localparam logic [31:0] StepMask        = 32'h001F_1F1F;
   localparam logic [31:0] SchedMask       = 32'hFFFF_FFFF;
   localparam logic [31:0] FfeInitMask     = 32'h000F_FFFF;
@@ -102,6 +105,9 @@ module dk_regs
   localparam logic [31:0] RecCeilMask     = 32'h0007_1FFF;
   localparam logic [31:0] RecWordMask     = 32'hFFFF_FFFF;
   localparam logic [31:0] RecLimitMask    = 32'h00FF_FFFF;
+  localparam logic [31:0] SchedTrainMask  = 32'hFFFF_FFFF;
+  localparam logic [31:0] GuardGainMask   = 32'h0FFF_0FFF;
+  localparam logic [31:0] GuardCtrlMask   = 32'h3FFF_0F07;
 
 
   // ==========================================================================
@@ -141,7 +147,8 @@ module dk_regs
         AddrRecCeil, AddrRecDiv, AddrRecSat, AddrRecSnap, AddrRecVerify, AddrRecRetrain,
         AddrRecLimit, AddrEccCorrCnt, AddrEccUncorrCnt, AddrSnapDoneCnt, AddrSnapAbandonCnt,
         AddrSnapPromoteCnt, AddrRollbackCnt, AddrFastRetrainCnt, AddrFullRetrainCnt,
-        AddrAckIgnoredCnt: begin
+        AddrAckIgnoredCnt, AddrSchedTrain, AddrGuardGain, AddrGuardCtrl, AddrGuardFailCnt,
+        AddrRestartCnt: begin
           read_only = 1'b0;
         end
         default: begin
@@ -277,6 +284,9 @@ module dk_regs
   logic [31:0] rec_verify_q;
   logic [31:0] rec_retrain_q;
   logic [31:0] rec_limit_q;
+  logic [31:0] sched_train_q;
+  logic [31:0] guard_gain_q;
+  logic [31:0] guard_ctrl_q;
 
   // a ceiling written above the limit is stored as the limit
   function automatic logic [31:0] limit_ceil(input logic [31:0] value);
@@ -317,6 +327,9 @@ module dk_regs
       rec_verify_q   <= RecVerifyReset;
       rec_retrain_q  <= RecRetrainReset;
       rec_limit_q    <= RecLimitReset;
+      sched_train_q  <= SchedTrainReset;
+      guard_gain_q   <= GuardGainReset;
+      guard_ctrl_q   <= GuardCtrlReset;
     end else begin
       if (commit) begin
         loop_live_q <= loop_step_q;
@@ -349,6 +362,9 @@ module dk_regs
           AddrRecVerify:   rec_verify_q   <= merge(rec_verify_q, RecWordMask);
           AddrRecRetrain:  rec_retrain_q  <= merge(rec_retrain_q, RecWordMask);
           AddrRecLimit:    rec_limit_q    <= merge(rec_limit_q, RecLimitMask);
+          AddrSchedTrain:  sched_train_q  <= merge(sched_train_q, SchedTrainMask);
+          AddrGuardGain:   guard_gain_q   <= merge(guard_gain_q, GuardGainMask);
+          AddrGuardCtrl:   guard_ctrl_q   <= merge(guard_ctrl_q, GuardCtrlMask);
           default: ;
         endcase
       end
@@ -409,6 +425,21 @@ module dk_regs
     rec_cfg_o.readapt       = rec_retrain_q[31:16];
     rec_cfg_o.flag_limit    = rec_limit_q[15:0];
     rec_cfg_o.episode_limit = rec_limit_q[23:16];
+  end
+
+  always_comb begin
+    train_cfg_o               = '0;
+    train_cfg_o.preset_en     = adapt_ctrl_q[4];
+    train_cfg_o.ffe_pc        = adapt_ctrl_q[5];
+    train_cfg_o.ffe_hold      = sched_train_q[15:0];
+    train_cfg_o.train_limit   = sched_train_q[31:16];
+    train_cfg_o.gain_en       = guard_ctrl_q[0];
+    train_cfg_o.main_en       = guard_ctrl_q[1];
+    train_cfg_o.b1_en         = guard_ctrl_q[2];
+    train_cfg_o.restart_limit = guard_ctrl_q[11:8];
+    train_cfg_o.b1_window     = guard_ctrl_q[29:16];
+    train_cfg_o.gain_min      = guard_gain_q[11:0];
+    train_cfg_o.gain_max      = guard_gain_q[27:16];
   end
 
   always_comb begin
@@ -526,13 +557,13 @@ module dk_regs
         AddrRecVerify:    read_value = rec_verify_q;
         AddrRecRetrain:   read_value = rec_retrain_q;
         AddrRecLimit:     read_value = rec_limit_q;
+        AddrSchedTrain:   read_value = sched_train_q;
+        AddrGuardGain:    read_value = guard_gain_q;
+        AddrGuardCtrl:    read_value = guard_ctrl_q;
         default:          read_value = stats_rdata;
       endcase
     end
   end
-
-  // training registers, not built yet
-  assign train_cfg_o = '0;
 
   logic unused_inputs;
   assign unused_inputs = ^pprot_i;

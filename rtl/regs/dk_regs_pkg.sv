@@ -61,6 +61,11 @@ package dk_regs_pkg;
   localparam logic [11:0] AddrFastRetrainCnt = 12'h0CC;
   localparam logic [11:0] AddrFullRetrainCnt = 12'h0D0;
   localparam logic [11:0] AddrAckIgnoredCnt = 12'h0D4;
+  localparam logic [11:0] AddrSchedTrain = 12'h0D8;
+  localparam logic [11:0] AddrGuardGain = 12'h0DC;
+  localparam logic [11:0] AddrGuardCtrl = 12'h0E0;
+  localparam logic [11:0] AddrGuardFailCnt = 12'h0E4;
+  localparam logic [11:0] AddrRestartCnt = 12'h0E8;
 
   localparam logic [11:0] AddrPairBase = 12'h100;
   localparam logic [11:0] AddrPairEnd = 12'h200;
@@ -113,7 +118,8 @@ package dk_regs_pkg;
   localparam int unsigned IrqFastRetrain = 15;
   localparam int unsigned IrqFullRetrain = 16;
   localparam int unsigned IrqAckIgnored = 17;
-  localparam int unsigned IrqBits = 18;
+  localparam int unsigned IrqRestart = 18;
+  localparam int unsigned IrqBits = 19;
 
   // recovery and checkpoint counters in address order from ECC_CORR_CNT
   typedef enum logic [3:0] {

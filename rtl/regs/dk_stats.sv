@@ -120,6 +120,7 @@ module dk_stats
     irq_event[IrqFastRetrain]    = rec_evt_i.fast_retrain;
     irq_event[IrqFullRetrain]    = rec_evt_i.full_retrain;
     irq_event[IrqAckIgnored]     = rec_evt_i.ack_ignored;
+    irq_event[IrqRestart]        = exp_evt_i.restart;
   end
 
   always_comb begin
@@ -154,6 +155,8 @@ module dk_stats
   logic [CountWidth-1:0] load_error_count;
   logic [CountWidth-1:0] tim_sat_count;
   logic [CountWidth-1:0] limit_count;
+  logic [CountWidth-1:0] guard_fail_count;
+  logic [CountWidth-1:0] restart_count;
 
   dk_counter #(
     .Width(CountWidth)
@@ -193,6 +196,26 @@ module dk_stats
     .clear_i(clear && (addr_i == AddrExpLimitCnt)),
     .event_i(exp_evt_i.limit),
     .count_o(limit_count)
+  );
+
+  dk_counter #(
+    .Width(CountWidth)
+  ) u_guard_fail_count (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(clear && (addr_i == AddrGuardFailCnt)),
+    .event_i(exp_evt_i.guard_fail),
+    .count_o(guard_fail_count)
+  );
+
+  dk_counter #(
+    .Width(CountWidth)
+  ) u_restart_count (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(clear && (addr_i == AddrRestartCnt)),
+    .event_i(exp_evt_i.restart),
+    .count_o(restart_count)
   );
 
   // ==========================================================================
@@ -289,13 +312,15 @@ module dk_stats
       rdata_o = 32'(rec_count[rec_index]);
     end else begin
       case (addr_i)
-        AddrIrqStatus:   rdata_o = 32'(irq_status_q);
-        AddrIrqEnable:   rdata_o = 32'(irq_enable_q);
-        AddrUnderrunCnt: rdata_o = 32'(underrun_count);
-        AddrLoadErrCnt:  rdata_o = 32'(load_error_count);
-        AddrTimSatCnt:   rdata_o = 32'(tim_sat_count);
-        AddrExpLimitCnt: rdata_o = 32'(limit_count);
-        default:         ;
+        AddrIrqStatus:    rdata_o = 32'(irq_status_q);
+        AddrIrqEnable:    rdata_o = 32'(irq_enable_q);
+        AddrUnderrunCnt:  rdata_o = 32'(underrun_count);
+        AddrLoadErrCnt:   rdata_o = 32'(load_error_count);
+        AddrTimSatCnt:    rdata_o = 32'(tim_sat_count);
+        AddrExpLimitCnt:  rdata_o = 32'(limit_count);
+        AddrGuardFailCnt: rdata_o = 32'(guard_fail_count);
+        AddrRestartCnt:   rdata_o = 32'(restart_count);
+        default:          ;
       endcase
     end
   end
