@@ -826,7 +826,7 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x0CC   FAST_RETRAIN_CNT   RW0     0x00000000   [15:0] fast-retrain requests
    0x0D0   FULL_RETRAIN_CNT   RW0     0x00000000   [15:0] full-retrain requests of section 15.5
    0x0D4   ACK_IGNORED_CNT    RW0     0x00000000   [15:0] ignored acknowledges
-   0x0D8   SCHED_TRAIN        RW      0x00002000   [15:0] FFE_HOLD, [31:16] TRAIN_LIMIT, section 13.5
+   0x0D8   SCHED_TRAIN        RW      0x01002000   [15:0] FFE_HOLD, [31:16] TRAIN_LIMIT, section 13.5
    0x0DC   GUARD_GAIN         RW      0x05A00360   [11:0] GAIN_MIN, [27:16] GAIN_MAX, units 1/128 level
    0x0E0   GUARD_CTRL         RW      0x08000307   [0] GAIN_EN, [1] MAIN_EN, [2] B1_EN, [11:8] RESTART_LIMIT, [29:16] B1_WINDOW
    0x0E4   GUARD_FAIL_CNT     RW0     0x00000000   [15:0] export guard failures
