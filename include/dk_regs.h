@@ -131,7 +131,7 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_RST_FFE_INIT           0x00004000u
 #define DK_RST_EXPORT_MSE         0x00000C00u
 #define DK_RST_EXPORT_DWELL       0x00004000u
-#define DK_RST_SCHED_TRAIN        0x00002000u
+#define DK_RST_SCHED_TRAIN        0x01002000u
 #define DK_RST_GUARD_GAIN         0x05A00360u
 #define DK_RST_GUARD_CTRL         0x08000307u
 #define DK_RST_SUPER_STATUS       0x00000000u

@@ -77,7 +77,7 @@ module dk_regs
   localparam logic [31:0] FfeInitReset    = 32'h0000_4000;
   localparam logic [31:0] ExpMseReset     = 32'h0000_0C00;
   localparam logic [31:0] ExpDwellReset   = 32'h0000_4000;
-  localparam logic [31:0] SchedTrainReset = 32'h0000_2000;
+  localparam logic [31:0] SchedTrainReset = 32'h0100_2000;
   localparam logic [31:0] GuardGainReset  = 32'h05A0_0360;
   localparam logic [31:0] GuardCtrlReset  = 32'h0800_0307;
   localparam logic [31:0] RecCeilReset    = 32'h0000_11EC;
