@@ -52,6 +52,8 @@ module dk_fv_recov
     .tim_sat_i          (tim_sat_i),
     .tloss_i            (tloss_i),
     .fr_ack_i           (fr_ack_i),
+    // a schedule stop would count as progress, so it is left out
+    .train_stop_i       (1'b0),
     .ckpt_evt_i         (ckpt_evt_i),
     .ckpt_status_i      (ckpt_status_i),
     .ckpt_cmd_o         (ckpt_cmd),

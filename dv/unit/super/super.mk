@@ -10,7 +10,7 @@ VERILATOR    ?= verilator
 PYTHON       ?= python3
 CXX          ?= g++
 SUPER_JOBS   ?= 2
-SUPER_FAULTS := 21
+SUPER_FAULTS := 22
 
 SUPER_RTL    = $(RTL_DIR)/pkg/dk_pkg.sv $(RTL_DIR)/super/dk_recov.sv
 SUPER_TB     = $(SUPER_DIR)/tb_super.cpp

@@ -87,6 +87,7 @@ struct SuperIn {
   bool     tim_sat = false;
   uint8_t  tloss = 0;
   bool     fr_ack = false;
+  bool     train_stop = false;        // stop of the training schedule
   uint8_t  ckpt_evt = 0;
   uint8_t  ckpt_status = 0;
 };
@@ -183,6 +184,12 @@ class SuperModelT {
     } else if (in.strobe) {
       judge(in, c, cmd, evt, fr_req);
       consume();
+    }
+
+    // a stop of the training schedule raises the same request, whatever the state
+    if (in.train_stop && !fault(22)) {
+      full_set_ = true;
+      evt |= kEvtFullRetrain;
     }
 
     cmd_ = cmd;

@@ -322,6 +322,7 @@ class DesignPort {
     top_->tim_sat_i = in.tim_sat;
     top_->tloss_i = in.tloss & 15;
     top_->fr_ack_i = in.fr_ack;
+    top_->train_stop_i = in.train_stop;
     top_->ckpt_evt_i = in.ckpt_evt & 63;
     top_->ckpt_status_i = in.ckpt_status & 63;
     top_->eval();
@@ -418,6 +419,7 @@ class Bench {
   double   spurious_ack = 0.0;
   double   offstrobe_valid = 0.0; // slicer valid outside strobe cycles
   int      ack_delay = -1;        // acknowledge after this many cycles of fr_req_o, -1 never
+  double   stop_rate = 0.0;       // stops of the training schedule per strobe
 
   // one-cycle stimulus, cleared after use
   uint8_t sat_once = 0;
@@ -425,6 +427,7 @@ class Bench {
   bool    tim_sat_once = false;
   uint8_t tloss_once = 0;
   bool    ack_once = false;
+  bool    stop_once = false;      // schedule stop in the next strobe cycle
   int     phase_once = -1;        // phase driven in the next strobe cycle
 
   // results
@@ -630,6 +633,10 @@ void Bench::step() {
   in.fr_ack = ack_once || chance(spurious_ack) || (requested && ack_delay >= 0 && ack_count == ack_delay);
   ack_once = false;
   ack_count = requested ? ack_count + 1 : 0;
+
+  // the schedule stops only in strobe cycles
+  in.train_stop = in.strobe && (stop_once || chance(stop_rate));
+  if (in.strobe) stop_once = false;
 
   // checkpoint store
   const bool mode_change = rst_n && in.cur_mode != last_cur_mode_;
@@ -1624,6 +1631,29 @@ void case_idle_exits(Bench& b) {
   });
 }
 
+// a stop of the training schedule raises full_retrain in any mode and state
+void case_train_stop(Bench& b) {
+  each_rate(b, [](Bench& b, int rate) {
+    b.start(rate);
+    const int64_t before = b.events(kEvtFullRetrain);
+    b.stop_once = true;
+    b.run_strobes(3);
+    b.want(b.events(kEvtFullRetrain) == before + 1, "full_retrain for a stop in WATCH");
+    b.want(b.model.state() == kRecWatch, "a stop leaves the recovery state alone");
+
+    b.mode_i = kModeTrain;
+    b.run_strobes(4);
+    for (int en = 0; en < 2; ++en) {
+      b.cfg.rec_en = en != 0;
+      b.stop_once = true;
+      b.run_strobes(3);
+    }
+    b.want(b.events(kEvtFullRetrain) == before + 3, "full_retrain for a stop in TRAIN whatever REC_EN");
+    b.want(b.model.state() == kRecIdle, "IDLE in TRAIN");
+    b.cfg.rec_en = true;
+  });
+}
+
 void case_rate_change(Bench& b) {
   each_rate(b, [](Bench& b, int rate) {
     const int other = rates()[(std::find(rates().begin(), rates().end(), rate) - rates().begin() + 1) % rates().size()];
@@ -1881,6 +1911,7 @@ void random_run(Bench& b, bool live) {
         b.tim_sat_rate = b.chance(0.8) ? 0.0 : 0.001;
         b.tloss_rate = kind == 6 ? 0.0005 : 0.0;
         b.apb_write_rate = b.chance(0.8) ? 0.0 : 0.01;
+        b.stop_rate = b.chance(0.8) ? 0.0 : 0.0005;
       }
 
       // single fields changed in any state
@@ -1971,6 +2002,7 @@ const Case kCases[] = {
     {"status_view", case_status_view},
     {"idle_exits", case_idle_exits},
     {"rate_change", case_rate_change},
+    {"train_stop", case_train_stop},
     {"zero_counts", case_zero_counts},
     {"wide_counts", case_wide_counts},
     {"random", case_random},
