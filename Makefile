@@ -43,11 +43,12 @@ elab-%:
 -include dv/unit/thp/thp.mk
 -include dv/unit/ckpt/ckpt.mk
 -include dv/unit/super/super.mk
+-include dv/unit/sched/sched.mk
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
-test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench
+test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench test-sched
 	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================
