@@ -198,8 +198,8 @@ measured each figure is given.
 | `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
 | `dk_dfe` | 50,160 | +511 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,892 | +277 ps | `tim_y_i` to the detector product register | `make syn-timing` |
-| `dk_super` (with the recovery part) | 14,400 | +814 ps | recovery configuration to the probation timer | `make syn-super` |
-| `dk_regs` | 10,647 | +1,377 ps | `mse_i` through the SNR margin to the read data register | `make syn-regs` |
+| `dk_super` (with the recovery part and the export guard) | 15,492 | +853 ps | recovery configuration to the adaptation controls | `make syn-super` |
+| `dk_regs` | 11,453 | +1,390 ps | `mse_i` through the SNR margin to the read data register | `make syn-regs` |
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
 | `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,161 | +1,484 ps | `cmd_i` to the snapshot RAM address | `make syn-ckpt` |
 
@@ -218,8 +218,9 @@ modules. The reducer was proven equal to the old trees by induction, and the
 checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
-+1,462 ps, `dk_super` in the ap build 14,196 cells at +845 ps and `dk_regs` in
-the ap build 10,764 cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
++1,462 ps, and, before the export guard and the training registers, `dk_super`
+in the ap build 14,196 cells at +845 ps and `dk_regs` in the ap build 10,764
+cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
 
 The table below lists the ap build of the units whose size differs between
 the builds, each from one run of the same flow. The `dk_echo` and `dk_next`
