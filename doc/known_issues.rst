@@ -107,17 +107,27 @@ weaknesses found by probes and by reasoning.
    * - Export of a collapsed set
      - At 100 m 10G with ``FFE_START`` 5 the NumPy model reaches a TRAIN MSE
        below ``EXPORT_MSE`` with the FFE collapsed (combined cursor gain
-       0.02), so the MSE trigger of section 13.4 can export a meaningless
-       set. The symbol check in DATA would show it; the trigger does not.
+       0.02), so the MSE trigger alone can export a meaningless set. The
+       export guard of section 13.4 rejects it with the GAIN rule enabled
+       (the reset value). With every rule disabled the trigger exports it
+       as before.
    * - Close comparisons
      - ``adapt_30m_10g`` and ``adapt_30m_5g_noisy_ap`` pass with one pair
        0.49 dB below the NumPy reference, inside the seed spread described
        in section 2.
    * - Timing hold in TRAIN
-     - The timing loop receives no update in TADP until the FFE anneal ends
-       (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 vectors with
-       the test settings). In slave mode a frequency offset is not tracked in
-       that time, and the loop starts with the phase error it built up.
+     - With ``PRESET_EN`` clear the timing loop receives no update in TDFE
+       and in TADP until the FFE anneal ends (``FFE_HOLD`` plus
+       ``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 20,480 at the reset
+       values). In slave mode a frequency offset is not tracked in that time,
+       and the loop starts with the phase error it built up. With
+       ``PRESET_EN`` set the loop runs from the first TDFE strobe.
+   * - Frequency error tolerated in training
+     - The 20 ppm of the Interface Specification, section 13.2, is an
+       estimate of the loop's acquisition at ``KP_SHIFT`` 2 and ``KI_SHIFT``
+       8 (a transient of a few codes at an assumed detector slope of about
+       20 per code and lane), not a measured figure. No simulation of a
+       slave training from reset with a frequency error has been run.
    * - DFE summing-point clamp in a flush cycle
      - ``dk_dfe`` masks the clamp of its summing point with the flush before
        the event register, so the clamp of a vector arriving in the flush
