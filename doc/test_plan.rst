@@ -34,8 +34,16 @@ own cycle model of the Interface Specification, section 15, a behavioural
 stand-in for ``dk_ckpt`` and scripted MSE, flag, saturation, timing-loss and
 acknowledge inputs, and compares every output every cycle at every rate of
 both builds. Its self-test (``make test-super-bench``) lets the model stand in
-for the design and requires each of 21 planted faults in a copy of the model
-to be caught.
+for the design and requires each of 22 planted faults in a copy of the model
+to be caught. The training schedule ``dk_sched`` has a unit testbench
+(``make test-sched``) with its own cycle model of the Interface Specification,
+sections 13.1 to 13.5. Directed cases take TRAIN through TSET, TDFE and TADP
+to the export, select the cursor-only and the preset start, fail each guard
+rule on one pair until the stop and reach the training limit in TDFE and in
+TADP. A random run of both builds then draws modes, rates, flushes, the
+configuration, the MSE and the guard measures, and must reach an export, a
+guard failure, a restart, a stop and both starts. Every output is compared
+with the model every cycle.
 
 2 Test list
 ===========
