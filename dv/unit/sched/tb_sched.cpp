@@ -704,6 +704,25 @@ static void case_train_limit(Bench& b) {
   const int64_t r0 = b.restarts, s0 = b.stops;
   b.until([&] { return b.stops > s0; }, 2000);
   b.want(b.restarts == r0, "RESTART_LIMIT 0 stops at once");
+
+  // an export of an earlier TRAIN does not lift the limit in TDFE
+  b.in.cfg = small_config();
+  b.reset(0);
+  b.set_mse(0x100);
+  b.in.mode = kModeTrain;
+  const int64_t e0 = b.exports;
+  b.until([&] { return b.exports > e0; }, 400);
+  b.run(300);
+  b.in.mode = kModeQuiet;
+  b.run_strobes(10);
+  b.in.cfg.train_limit = 1;
+  b.in.cfg.ffe_hold = 400;
+  b.in.cfg.restart_limit = 1;
+  b.set_mse(0x4000);
+  b.in.mode = kModeTrain;
+  const int64_t r1 = b.restarts;
+  b.until([&] { return b.restarts > r1; }, 1000);
+  b.want(b.model.phase() == kTset, "restart from TDFE after an earlier export");
 }
 
 // ============================================================================
@@ -730,7 +749,7 @@ static void random_config(Bench& b, Cfg& c) {
   c.export_dwell = b.uniform(0, 12);
   c.preset_en = b.chance(0.5);
   c.ffe_pc = b.chance(0.5);
-  c.ffe_hold = b.chance(0.3) ? 0 : b.uniform(1, 40);
+  c.ffe_hold = b.chance(0.3) ? 0 : b.chance(0.1) ? b.uniform(200, 700) : b.uniform(1, 40);
   c.train_limit = b.chance(0.5) ? 0 : b.uniform(1, 3);
   c.gain_en = b.chance(0.5);
   c.main_en = b.chance(0.5);
