@@ -1337,32 +1337,37 @@ stood in cycle ``t - 1``, in every phase.
 
 A timing slave acquires the frequency of the far-end signal in TRAIN. The
 loop starts with ``IN = 0`` after reset, and its detector error is 0 in QUIET,
-so nothing is learnt before TRAIN. With ``PRESET_EN`` set, the loop shifts
-``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 2 and the other registers at
+so nothing is learnt before TRAIN. With ``PRESET_EN`` set, ``TIM_STEP`` at
+``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14 and the other registers at
 their reset values, the block trains through the schedule from reset with a
 residual frequency error of the far-end signal against ``clk_i``, of either
-sign, within the limits of the table below. The error is taken from the first TRAIN strobe on.
-The echo and NEXT paths are synchronous to the block's own transmit symbols
-and carry no frequency error. A loop that follows the error moves its
-unwrapped phase with it, so the phase that the error accumulates over TRAIN
-and DATA, plus the channel's own sampling phase, must stay inside the
-timing-loss limit of section 6.3.
+sign, within the limits of the table below. The error is taken from the first
+TRAIN strobe on, and the echo and NEXT paths are synchronous to the block's
+own transmit symbols.
 
 .. table:: Residual frequency error tolerated in training
 
    ======  ==========  ===========  ======================
    Rate    Build       Tolerance    Phase per vector
    ======  ==========  ===========  ======================
-   10G     full        20 ppm       0.041 codes
-   5G      full        20 ppm       0.041 codes
-   2.5G    full        20 ppm       0.041 codes
-   5G      ap          20 ppm       0.020 codes
-   2.5G    ap          20 ppm       0.020 codes
+   10G     full        100 ppm      0.205 codes
+   5G      full        100 ppm      0.205 codes
+   2.5G    full        100 ppm      0.205 codes
+   5G      ap          100 ppm      0.102 codes
+   2.5G    ap          100 ppm      0.102 codes
    ======  ==========  ===========  ======================
 
-The loop is held for ``HOLDOFF + T_SETTLE`` strobes between the TRAIN entry
-and TDFE, 320 strobes at the reset values, in which the phase moves by about
-13 codes at 20 ppm in the full build.
+The pair offsets must follow slowly in training. While the FFE adapts it can
+take up a phase shift of its own pair, and an offset loop as fast as the
+common loop (``KO_SHIFT`` 2) walks along with it until a pair's MSE stays
+above ``EXPORT_MSE``, even without a frequency error. The reset ``TIM_STEP``
+(``KP_SHIFT`` 12, ``KI_SHIFT`` 20) is too slow to follow a frequency error
+in training. The loop is held for ``HOLDOFF + T_SETTLE`` strobes between the
+TRAIN entry and TDFE, 320 strobes at the reset values, in which the phase moves
+by up to 66 codes at 100 ppm in the full build. A loop that follows the error
+moves its unwrapped phase with it, so a lasting error reports ``timing_loss``
+once that phase passes the limit of section 6.3, after at most 4,096 codes,
+and in DATA with ``REC_EN`` set this is a failure (section 15.2).
 
 13.3 Initialization
 -------------------
