@@ -1337,11 +1337,13 @@ stood in cycle ``t - 1``, in every phase.
 
 A timing slave acquires the frequency of the far-end signal in TRAIN. The
 loop starts with ``IN = 0`` after reset, and its detector error is 0 in QUIET,
-so nothing is learnt before TRAIN. With ``PRESET_EN`` set, ``TIM_STEP`` at
-``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14 and the other registers at
-their reset values, the block trains through the schedule from reset with a
-residual frequency error of the far-end signal against ``clk_i``, of either
-sign, within the limits of the table below. The error is taken from the first
+so nothing is learnt before TRAIN. With the ``ADAPT_CTRL`` enables,
+``SCHED_EN``, ``PRESET_EN`` and ``CTRL.TIM_EN`` set, the presets of the cable
+written, ``TIM_STEP`` at ``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14
+and the schedule registers at their reset values, the block trains through
+the schedule from reset with a residual frequency error of the far-end signal
+against ``clk_i``, of either sign, within the limits of the table below. The
+other ``CTRL`` loops may be on or off. The error is taken from the first
 TRAIN strobe on, and the echo and NEXT paths are synchronous to the block's
 own transmit symbols.
 
