@@ -123,11 +123,16 @@ weaknesses found by probes and by reasoning.
        and the loop starts with the phase error it built up. With
        ``PRESET_EN`` set the loop runs from the first TDFE strobe.
    * - Frequency error tolerated in training
-     - The 20 ppm of the Interface Specification, section 13.2, is an
-       estimate of the loop's acquisition at ``KP_SHIFT`` 2 and ``KI_SHIFT``
-       8 (a transient of a few codes at an assumed detector slope of about
-       20 per code and lane), not a measured figure. No simulation of a
-       slave training from reset with a frequency error has been run.
+     - The 100 ppm of the Interface Specification, section 13.2, was checked
+       only with the bit-exact model standing in for the design, by a
+       scenario that is not in the suite: 17 noise-free runs in slave mode
+       from reset with presets, at 0, 20, -20, 50 and 100 ppm, on 30 and 55 m
+       10G, 30 and 55 m 5G and 55 and 100 m 2.5G in the full build and 30 m
+       5G, 100 m 5G and 55 m 2.5G in the ap build, each exported near 38,000
+       TRAIN vectors with no symbol error in DATA. The 100 m 10G case was not
+       run, and the design itself has not run the scenario. The same runs
+       missed the export with ``KO_SHIFT`` 2 at 0 and 20 ppm and with the
+       reset ``TIM_STEP`` at 20 ppm.
    * - DFE summing-point clamp in a flush cycle
      - ``dk_dfe`` masks the clamp of its summing point with the flush before
        the event register, so the clamp of a vector arriving in the flush
