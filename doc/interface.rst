@@ -1344,8 +1344,7 @@ and the schedule registers at their reset values, the block trains through
 the schedule from reset with a residual frequency error of the far-end signal
 against ``clk_i``, of either sign, within the limits of the table below. The
 other ``CTRL`` loops may be on or off. The error is taken from the first
-TRAIN strobe on, and the echo and NEXT paths are synchronous to the block's
-own transmit symbols.
+TRAIN strobe on.
 
 .. table:: Residual frequency error tolerated in training
 
