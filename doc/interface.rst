@@ -1335,40 +1335,39 @@ beside the adaptation controls. In every cycle ``t`` their ``preset`` and
 ``ffe_pc`` bits are ``ADAPT_CTRL.PRESET_EN`` and ``ADAPT_CTRL.FFE_PC`` as they
 stood in cycle ``t - 1``, in every phase.
 
-A timing slave acquires the frequency of the far-end signal in TRAIN. The
-loop starts with ``IN = 0`` after reset, and its detector error is 0 in QUIET,
-so nothing is learnt before TRAIN. With the ``ADAPT_CTRL`` enables,
-``SCHED_EN``, ``PRESET_EN`` and ``CTRL.TIM_EN`` set, the presets of the cable
-written, ``TIM_STEP`` at ``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14
-and the schedule registers at their reset values, the block trains through
-the schedule from reset with a residual frequency error of the far-end signal
-against ``clk_i``, of either sign, within the limits of the table below. The
-other ``CTRL`` loops may be on or off. The error is taken from the first
-TRAIN strobe on.
+A timing slave acquires the far-end signal in TRAIN. The loop starts with
+``IN = 0`` after reset, and its detector error is 0 in QUIET, so nothing is
+learnt before TRAIN. The phase word moves the sampling of the echo and NEXT
+with that of the far-end signal, while the transmit symbols stay on
+``clk_i``, so a loop that follows a frequency error of the far-end signal
+also moves the echo and NEXT away from the cancellers trained in QCAN, and in
+TRAIN they follow such a movement only over a few codes. The frequency of
+``clk_i`` must therefore match the partner's before TRAIN, and the loop
+removes only a residual error. With the ``ADAPT_CTRL`` enables, ``SCHED_EN``,
+``PRESET_EN`` and ``CTRL.TIM_EN`` set, the presets of the cable written,
+``TIM_STEP`` at ``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14 and the
+schedule registers at their reset values, the block trains through the
+schedule from reset with either residual of the table below, of either sign,
+on the far-end signal alone, taken from the first TRAIN strobe on. The other
+``CTRL`` loops may be on or off.
 
 .. table:: Residual frequency error tolerated in training
 
-   ======  ==========  ===========  ======================
-   Rate    Build       Tolerance    Phase per vector
-   ======  ==========  ===========  ======================
-   10G     full        100 ppm      0.205 codes
-   5G      full        100 ppm      0.205 codes
-   2.5G    full        100 ppm      0.205 codes
-   5G      ap          100 ppm      0.102 codes
-   2.5G    ap          100 ppm      0.102 codes
-   ======  ==========  ===========  ======================
+   ======  ==========  ==========================================  ================
+   Rate    Build       Error held to an excursion of 12 codes      Lasting error
+   ======  ==========  ==========================================  ================
+   10G     full        10 ppm                                      0.1 ppm
+   5G      full        10 ppm                                      0.1 ppm
+   2.5G    full        10 ppm                                      0.1 ppm
+   5G      ap          10 ppm                                      0.1 ppm
+   2.5G    ap          10 ppm                                      0.1 ppm
+   ======  ==========  ==========================================  ================
 
-The pair offsets must follow slowly in training. While the FFE adapts it can
-take up a phase shift of its own pair, and an offset loop as fast as the
-common loop (``KO_SHIFT`` 2) walks along with it until a pair's MSE stays
-above ``EXPORT_MSE``, even without a frequency error. The reset ``TIM_STEP``
-(``KP_SHIFT`` 12, ``KI_SHIFT`` 20) is too slow to follow a frequency error
-in training. The loop is held for ``HOLDOFF + T_SETTLE`` strobes between the
-TRAIN entry and TDFE, 320 strobes at the reset values, in which the phase moves
-by up to 66 codes at 100 ppm in the full build. A loop that follows the error
-moves its unwrapped phase with it, so a lasting error reports ``timing_loss``
-once that phase passes the limit of section 6.3, after at most 4,096 codes,
-and in DATA with ``REC_EN`` set this is a failure (section 15.2).
+One ppm moves the phase by 0.001024 codes per symbol. The pair offsets must
+follow slowly in training. While the FFE adapts it can take up a phase shift
+of its own pair, and an offset loop as fast as the common loop (``KO_SHIFT``
+2) walks along with it until a pair's MSE stays above ``EXPORT_MSE``, even
+without a frequency error.
 
 13.3 Initialization
 -------------------
