@@ -122,17 +122,24 @@ weaknesses found by probes and by reasoning.
        values). In slave mode a frequency offset is not tracked in that time,
        and the loop starts with the phase error it built up. With
        ``PRESET_EN`` set the loop runs from the first TDFE strobe.
-   * - Frequency error tolerated in training
-     - The 100 ppm of the Interface Specification, section 13.2, was checked
-       only with the bit-exact model standing in for the design, by a
-       scenario that is not in the suite: 17 noise-free runs in slave mode
-       from reset with presets, at 0, 20, -20, 50 and 100 ppm, on 30 and 55 m
-       10G, 30 and 55 m 5G and 55 and 100 m 2.5G in the full build and 30 m
-       5G, 100 m 5G and 55 m 2.5G in the ap build, each exported near 38,000
-       TRAIN vectors with no symbol error in DATA. The 100 m 10G case was not
-       run, and the design itself has not run the scenario. The same runs
-       missed the export with ``KO_SHIFT`` 2 at 0 and 20 ppm and with the
-       reset ``TIM_STEP`` at 20 ppm.
+   * - Frequency error in slave training
+     - A slave does not train with a lasting frequency error of more than
+       about 0.1 ppm, because the phase word that follows the far-end signal
+       moves the echo and NEXT sampling away from the cancellers (Interface
+       Specification, section 13.2). Training through a real crystal offset
+       needs a transmit clock that follows the loop, or cancellers that
+       follow the phase, and neither is built. The tolerances of section 13.2
+       were checked only with the bit-exact model standing in for the design,
+       by a scenario that is not in the suite, with the error on the far-end
+       signal alone, one noise-free seed per run: a lasting 0.1 ppm on 100 m
+       2.5G full and 100 m 5G ap, 0.1 to 0.3 ppm on 30 m 10G, 10 ppm held to
+       12 codes on 30 m 10G, 100 m 2.5G full and 55 m 2.5G ap exported near
+       38,000 TRAIN vectors with no symbol error in DATA, while a lasting
+       0.5 ppm (30 m 10G), 0.2 ppm (100 m 2.5G full) and 100 ppm held to 8
+       or 16 codes (100 m 2.5G full) did not export. With the error applied
+       to the echo and NEXT as well, the same scenario trained at up to
+       100 ppm. The 100 m 10G case was not run, and the design itself has
+       not run the scenario.
    * - DFE summing-point clamp in a flush cycle
      - ``dk_dfe`` masks the clamp of its summing point with the flush before
        the event register, so the clamp of a vector arriving in the flush
