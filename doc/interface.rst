@@ -1318,7 +1318,12 @@ The canceller error source is the QUIET source while the current mode is
 QUIET and the adjoint source otherwise, in every phase. The echo, NEXT, FFE
 and DFE updates also need their ``ADAPT_CTRL`` enable bits. The canceller step shift is the phase's ``CANC_*`` field plus
 ``log2 S`` of the current rate. The DFE step is ``DFE_SHIFT`` in TDFE and
-TADP. ``A`` is set to ``FFE_START`` when TADP is entered, from TSET or from
+TADP. The FFE step shift is driven in every phase, also where the FFE does
+not adapt: ``FFE_START`` in TSET and TDFE, ``A`` in TADP, and ``FFE_FLOOR``
+in every other phase and with ``SCHED_EN`` clear (``FFE_START`` in READAPT,
+section 15.4). The FFE reads the shift one cycle ahead of its enable (section
+12.2), so the first update of TADP uses ``FFE_START``, the value of ``A`` at
+TADP entry. ``A`` is set to ``FFE_START`` when TADP is entered, from TSET or from
 TDFE, and increments by one every ``ANNEAL`` strobes of TADP while it is
 below ``FFE_FLOOR``; the anneal timer counts only then. ``A`` keeps its value
 outside TADP (0 after reset) and ``SUPER_STATUS`` shows it.

@@ -397,14 +397,20 @@ module dk_sched
         tim_run = blw_run && (phase_d != PhaseTdfe)
                && !((phase_d == PhaseTadp) && (shift_d < cfg_i.ffe_floor));
       end
+      // The FFE reads its shift a cycle ahead of its enable, so the first
+      // update of TADP takes the shift driven in TSET or TDFE.
       case (phase_d)
         PhaseQcan: begin
           canc_run   = 1'b1;
           canc_step  = cfg_i.canc_q_shift;
         end
+        PhaseTset: begin
+          ffe_step = cfg_i.ffe_start;
+        end
         PhaseTdfe: begin
           canc_run = 1'b1;
           dfe_run  = 1'b1;
+          ffe_step = cfg_i.ffe_start;
         end
         PhaseTadp: begin
           canc_run = 1'b1;

@@ -231,8 +231,11 @@ class Model {
       if (phase == kQcan) {
         canc = true;
         canc_step = c.canc_q;
+      } else if (phase == kTset) {
+        ffe_step = c.ffe_start;
       } else if (phase == kTdfe) {
         canc = dfe = true;
+        ffe_step = c.ffe_start;
       } else if (phase == kTadp) {
         canc = ffe = dfe = true;
         ffe_step = anneal;
@@ -475,6 +478,7 @@ struct Bench {
   bool flush_next = false;
   int  rate_next = 0;
   int  busy_left = 0;
+  Out  last;
 
   // tallies of what the run reached
   int64_t phase_strobes[8] = {};
@@ -521,6 +525,7 @@ struct Bench {
     const Out exp = model.outputs(in);
     const Out got = dut.drive(in);
     if (!(exp == got)) report(exp, got);
+    last = got;
 
     if (in.strobe) ++phase_strobes[model.phase()];
     const bool cursor = exp.ffe_init && !exp.preset;
@@ -640,6 +645,37 @@ static void case_starts(Bench& b) {
       b.run(4);
       b.want(b.preset_inits - p0 == preset && b.cursor_inits - c0 == 1 - preset, "one start of the selected kind");
       b.want(b.phase_strobes[kTdfe] > 0 || !hold, "TDFE reached");
+    }
+  }
+}
+
+// the first FFE update of TADP reads FFE_START a cycle ahead of its enable,
+// after reset (A of 0) and after a restart
+static void case_first_ffe_shift(Bench& b) {
+  for (int preset = 0; preset < 2; ++preset) {
+    for (int hold = 0; hold < 2; ++hold) {
+      b.in.cfg = small_config();
+      b.in.cfg.preset_en = preset;
+      b.in.cfg.ffe_hold = hold ? 5 : 0;
+      b.in.cfg.ffe_start = 2;
+      b.in.cfg.ffe_floor = 9;
+      b.in.cfg.anneal = 1;
+      b.in.cfg.train_limit = 1;
+      b.in.cfg.restart_limit = 1;
+      b.reset(preset ? 1 : 0);
+      b.set_mse(0x4000);
+      b.in.mode = kModeTrain;
+      int rises = 0;
+      for (int i = 0; i < 6000 && rises < 2; ++i) {
+        const bool was_en = b.last.ffe_en;
+        const int  shift = b.last.ffe_shift;
+        b.step();
+        if (b.last.ffe_en && !was_en) {
+          ++rises;
+          b.want(shift == 2, "first TADP update reads FFE_START, seen " + std::to_string(shift));
+        }
+      }
+      b.want(rises == 2, "two TADP entries, from reset and after the restart");
     }
   }
 }
@@ -838,6 +874,7 @@ int main(int argc, char** argv) {
   const std::vector<std::pair<std::string, void (*)(Bench&)>> cases = {
       {"tdfe_export", case_tdfe_export},
       {"starts", case_starts},
+      {"first_ffe_shift", case_first_ffe_shift},
       {"guard_restart", case_guard_restart},
       {"train_limit", case_train_limit},
       {"random", random_run},
