@@ -1252,9 +1252,9 @@ and of flush cycles. The table below gives the phases.
    2      QSET    From HOLD in QUIET                               After ``Q_SETTLE`` strobes
    3      QCAN    From QSET                                        Mode change
    4      TSET    From HOLD in TRAIN, or a restart                 After ``T_SETTLE`` strobes
-   5      TADP    From TSET with ``FFE_HOLD`` 0, or from TDFE      Mode change or restart
+   5      TADP    From TSET without TDFE, or from TDFE             Mode change or restart
    6      DTRK    From HOLD in DATA                                Mode change
-   7      TDFE    From TSET with ``FFE_HOLD`` not 0                After ``FFE_HOLD`` strobes, restart
+   7      TDFE    From TSET, ``PRESET_EN`` set, ``FFE_HOLD`` > 0   After ``FFE_HOLD`` strobes, restart
    =====  ======  ==============================================  ==================================
 
 With ``m`` the mode of a strobe cycle and ``mp`` the mode of the previous
@@ -1267,8 +1267,9 @@ strobe cycle (OFF after reset), each strobe cycle does the following:
 3. In a timed phase (HOLD, QSET, TSET, TDFE) with limit ``L``: when
    ``T + 1 >= L`` the next phase is entered with ``T = 0``, else ``T``
    increments. HOLD goes to QSET, TSET or DTRK by the mode. TSET goes to TDFE
-   when ``FFE_HOLD`` is not 0 in that strobe cycle and to TADP otherwise, and
-   TDFE goes to TADP.
+   when ``FFE_HOLD`` is not 0 and ``ADAPT_CTRL.PRESET_EN`` is set in that
+   strobe cycle, and to TADP otherwise. TDFE goes to TADP. A cursor-only start
+   therefore never passes through TDFE.
 4. In TADP the anneal shift ``A`` steps (section 13.2).
 
 A flush cycle sets the phase to HOLD with ``T = 0``, or OFF when the current

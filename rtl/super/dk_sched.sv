@@ -68,6 +68,7 @@ module dk_sched
   logic                        enter_tset;
   logic                        enter_tadp;
   logic                        end_tset;
+  logic                        enter_tdfe;
   logic                        restart;
 
   always_comb begin
@@ -79,6 +80,9 @@ module dk_sched
       default:   limit = cfg_i.anneal;
     endcase
   end
+
+  // only a preset start holds the FFE for the DFE
+  assign enter_tdfe = (train_cfg_i.ffe_hold != '0) && train_cfg_i.preset_en;
 
   // a limit of 0 passes like a limit of 1
   assign timer_done = (timer_ext_t'(timer_q) + timer_ext_t'(1)) >= timer_ext_t'(limit);
@@ -108,7 +112,7 @@ module dk_sched
             timer_d = '0;
             case (phase_q)
               PhaseQset: phase_d = PhaseQcan;
-              PhaseTset: phase_d = (train_cfg_i.ffe_hold != '0) ? PhaseTdfe : PhaseTadp;
+              PhaseTset: phase_d = enter_tdfe ? PhaseTdfe : PhaseTadp;
               PhaseTdfe: phase_d = PhaseTadp;
               default: begin
                 case (ctrl_i.mode)

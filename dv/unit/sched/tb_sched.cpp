@@ -165,7 +165,7 @@ class Model {
           } else if (phase_ == kQset) {
             phase = kQcan;
           } else if (phase_ == kTset) {
-            phase = c.ffe_hold != 0 ? kTdfe : kTadp;
+            phase = c.ffe_hold != 0 && c.preset_en ? kTdfe : kTadp;
             end_tset = true;
           } else {
             phase = kTadp;
@@ -619,6 +619,7 @@ static Cfg small_config() { return Cfg(); }
 static void case_tdfe_export(Bench& b) {
   for (int rate = SCHED_AP_BUILD ? 1 : 0; rate < 3; ++rate) {
     b.in.cfg = small_config();
+    b.in.cfg.preset_en = true;
     b.reset(rate);
     b.set_mse(0x100);
     b.in.mode = kModeTrain;
@@ -640,11 +641,11 @@ static void case_starts(Bench& b) {
       b.reset(0);
       b.set_mse(0x100);
       b.in.mode = kModeTrain;
-      const int64_t p0 = b.preset_inits, c0 = b.cursor_inits;
+      const int64_t p0 = b.preset_inits, c0 = b.cursor_inits, t0 = b.phase_strobes[kTdfe];
       b.until([&] { return b.model.phase() == kTadp; }, 200);
       b.run(4);
       b.want(b.preset_inits - p0 == preset && b.cursor_inits - c0 == 1 - preset, "one start of the selected kind");
-      b.want(b.phase_strobes[kTdfe] > 0 || !hold, "TDFE reached");
+      b.want((b.phase_strobes[kTdfe] - t0 == 5) == (hold && preset), "TDFE only after a preset start with FFE_HOLD");
     }
   }
 }
@@ -724,6 +725,7 @@ static void case_train_limit(Bench& b) {
   for (int in_tdfe = 0; in_tdfe < 2; ++in_tdfe) {
     b.in.cfg = small_config();
     b.in.cfg.train_limit = 1;
+    b.in.cfg.preset_en = true;
     b.in.cfg.ffe_hold = in_tdfe ? 400 : 6;
     b.in.cfg.restart_limit = 3;
     b.reset(0);
@@ -752,6 +754,7 @@ static void case_train_limit(Bench& b) {
   b.in.mode = kModeQuiet;
   b.run_strobes(10);
   b.in.cfg.train_limit = 1;
+  b.in.cfg.preset_en = true;
   b.in.cfg.ffe_hold = 400;
   b.in.cfg.restart_limit = 1;
   b.set_mse(0x4000);
