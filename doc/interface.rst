@@ -1395,9 +1395,16 @@ Each initialization uses ``SCHED_EN``, ``FFE_EN``, ``DFE_EN`` and
 ``PRESET_EN`` as they stand in its strobe cycle, and the ``preset`` bit of the
 training controls in the pulse cycle carries the same ``PRESET_EN``. A
 ``PRESET_EN`` change during TSET can therefore give both initializations or
-neither. The preset start is taken at the end of TSET, so that after a restart
-(section 13.5) the host can write the presets of another cable class while
-TSET lasts.
+neither.
+
+The host can write the preset words at any time, also while an attempt runs
+(section 13.5). A write changes neither the taps nor the guard of the running
+attempt. It takes effect only at the next preset start, which loads the words
+as they stand in its pulse cycle, and at which ``dk_dfe`` latches the
+``b1_preset_o`` that the B1 rule of that attempt uses (section 12.5). To try
+another cable class after a restart, the host writes the whole class while
+the attempt before it runs, because a class that is only partly written at a
+preset start gives a mixed start.
 
 13.4 Export trigger and guard
 -----------------------------
@@ -1418,8 +1425,8 @@ holds. When it passes, the export starts in the next cycle (section 12.6).
 When it fails, no export starts and the schedule restarts or stops (section
 13.5). Each enabled rule of the table below must pass on every pair. The rules
 are evaluated in cycle ``s - 1`` and registered, from the measures of section
-11, the DFE filter bits and the fields of ``GUARD_GAIN``, ``GUARD_CTRL`` and
-``ADAPT_CTRL.PRESET_EN`` as they stand in cycle ``s - 1``.
+11, the DFE filter bits, the fields of ``GUARD_GAIN`` and ``GUARD_CTRL`` and
+the B1 arming below as they stand in cycle ``s - 1``.
 
 .. table:: Export guard rules
 
@@ -1428,8 +1435,7 @@ are evaluated in cycle ``s - 1`` and registered, from the measures of section
    =====  =======================  ==============================================
    GAIN   ``GAIN_EN``              ``GAIN_MIN <= gain_o <= GAIN_MAX``
    MAIN   ``MAIN_EN``              ``main_tap_o`` is 1
-   B1     ``B1_EN`` and            ``|b[1] - b1_preset_o| <= B1_WINDOW``
-          ``PRESET_EN``
+   B1     ``B1_EN``, armed         ``|b[1] - b1_preset_o| <= B1_WINDOW``
    =====  =======================  ==============================================
 
 ``gain_o`` and ``b1_preset_o`` are signed, ``GAIN_MIN``, ``GAIN_MAX`` and
@@ -1437,15 +1443,23 @@ are evaluated in cycle ``s - 1`` and registered, from the measures of section
 12.5). Every difference and comparison is exact. With no rule enabled the
 guard always passes, and the export follows the MSE trigger alone.
 
+The B1 rule applies only in an attempt that has had a DFE preset start.
+It is armed from the cycle after a ``dfe_init`` pulse whose ``preset`` bit is
+set, and disarmed at the end of every cycle that enters TSET or whose next
+phase is HOLD or OFF, so it is clear after reset, after a cursor-only start,
+and after a preset start with ``DFE_EN`` clear. ``ADAPT_CTRL.PRESET_EN`` at
+the trigger plays no part.
+
 ``ADAPT_CTRL`` and the step fields reach the controls one cycle after they
 apply to the schedule (section 13.2).
 
 13.5 Restart and training limit
 -------------------------------
 
-A training attempt that does not export a set which passes the guard is
-restarted from TSET, so the initialization of section 13.3 runs again. The
-schedule keeps a training timer ``U`` (24 bits), a restart count ``Rc`` and
+A training attempt runs from a strobe that enters TSET until the next such
+strobe, or until the phase becomes HOLD or OFF. An attempt that does not
+export a set which passes the guard is restarted from TSET, so the
+initialization of section 13.3 runs again. The schedule keeps a training timer ``U`` (24 bits), a restart count ``Rc`` and
 a stop flag. All three are 0 after reset and become 0 at the end of every
 strobe or flush cycle whose next phase is OFF or HOLD, so ``Rc`` counts the
 restarts since TRAIN was entered from HOLD. ``U`` also becomes 0 whenever TSET

@@ -70,6 +70,7 @@ module dk_sched
   logic                        end_tset;
   logic                        enter_tdfe;
   logic                        restart;
+  logic                        init;
 
   always_comb begin
     case (phase_q)
@@ -255,6 +256,10 @@ module dk_sched
 
   logic [NumPairs-1:0] pair_fail_d;
   logic [NumPairs-1:0] pair_fail_q;
+  logic                b1_armed_q;
+  logic                dfe_preset_start;
+  adapt_t              adapt_q;
+  train_ctl_t          train_q;
 
   always_comb begin
     gain_ext_t gain;
@@ -279,15 +284,26 @@ module dk_sched
 
       pair_fail_d[p] = (train_cfg_i.gain_en && !gain_ok)
                     || (train_cfg_i.main_en && !main_tap_i[p])
-                    || (train_cfg_i.b1_en && train_cfg_i.preset_en && !b1_ok);
+                    || (train_cfg_i.b1_en && b1_armed_q && !b1_ok);
     end
   end
+
+  // The B1 rule compares with the preset the DFE latches from the preset
+  // pulse, so it is armed from the cycle after that pulse until the attempt
+  // ends.
+  assign dfe_preset_start = adapt_q.dfe_init && train_q.preset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_fail_q <= '0;
+      b1_armed_q  <= 1'b0;
     end else begin
       pair_fail_q <= pair_fail_d;
+      if ((phase_d == PhaseOff) || (phase_d == PhaseHold) || enter_tset) begin
+        b1_armed_q <= 1'b0;
+      end else if (dfe_preset_start) begin
+        b1_armed_q <= 1'b1;
+      end
     end
   end
 
@@ -466,14 +482,10 @@ module dk_sched
   end
 
   // cursor-only start on entering TSET, preset start on leaving it
-  logic init;
-
   assign init = cfg_i.sched_en && (train_cfg_i.preset_en ? end_tset : enter_tset);
 
   adapt_t     adapt_d;
-  adapt_t     adapt_q;
   train_ctl_t train_d;
-  train_ctl_t train_q;
 
   always_comb begin
     adapt_d            = '0;

@@ -113,6 +113,7 @@ class Model {
     stopped_ = false;
     train_timer_ = 0;
     restarts_ = 0;
+    b1_armed_ = false;
     for (bool& f : pair_fail_) f = false;
     reg_ = Out();
   }
@@ -218,6 +219,8 @@ class Model {
       if (j.stop) stopped_ = true;
     }
 
+    const bool pulse_dfe_preset = reg_.dfe_init && reg_.preset;
+
     // controls of the next cycle
     const int mode_next = in.strobe ? in.mode : in.cur_mode;
     bool agc = true, dc = true, blw = true, tim = true, canc = false, ffe = false, dfe = false;
@@ -288,7 +291,14 @@ class Model {
       const int  diff = int(in.b1[p]) - int(in.b1_preset[p]);
       const bool b1_ok = std::abs(diff) <= c.b1_window;
       pair_fail_[p] = (c.gain_en && !gain_ok) || (c.main_en && !((in.main_tap >> p) & 1))
-                   || (c.b1_en && c.preset_en && !b1_ok);
+                   || (c.b1_en && b1_armed_ && !b1_ok);
+    }
+
+    // B1 rule armed from the cycle after a DFE preset pulse of the attempt
+    if (phase == kOff || phase == kHold || enter_tset) {
+      b1_armed_ = false;
+    } else if (pulse_dfe_preset) {
+      b1_armed_ = true;
     }
 
     phase_ = phase;
@@ -347,6 +357,7 @@ class Model {
   int64_t train_timer_;
   int     restarts_;
   bool    pair_fail_[4];
+  bool    b1_armed_;
   Out     reg_;
 };
 
@@ -720,6 +731,55 @@ static void case_guard_restart(Bench& b) {
   }
 }
 
+// the B1 rule needs a DFE preset start in the running attempt, whatever
+// PRESET_EN reads at the trigger
+static void case_b1_attempt(Bench& b) {
+  auto setup = [&](bool preset) {
+    b.in.cfg = small_config();
+    b.in.cfg.preset_en = preset;
+    b.in.cfg.b1_en = true;
+    b.in.cfg.restart_limit = 2;
+    b.reset(0);
+    b.set_mse(0x100);
+    for (int p = 0; p < 4; ++p) {
+      b.in.b1[p] = 9000;
+      b.in.b1_preset[p] = 9000;
+    }
+    b.in.b1[1] = 9000 + 0x801;
+    b.in.mode = kModeTrain;
+  };
+
+  // cursor-only start, PRESET_EN set later in TADP
+  setup(false);
+  int64_t e0 = b.exports, g0 = b.guard_fails;
+  b.until([&] { return b.model.phase() == kTadp; }, 200);
+  b.in.cfg.preset_en = true;
+  b.until([&] { return b.exports > e0; }, 400);
+  b.want(b.guard_fails == g0, "no B1 rule after a cursor-only start");
+
+  // preset start fails B1, the restarted attempt has no preset start
+  setup(true);
+  e0 = b.exports;
+  g0 = b.guard_fails;
+  const int64_t r0 = b.restarts;
+  b.until([&] { return b.restarts > r0; }, 400);
+  b.want(b.guard_fails == g0 + 1 && b.exports == e0, "B1 failure after the preset start");
+  b.in.cfg.preset_en = false;
+  const int64_t p0 = b.preset_inits;
+  b.until([&] { return b.exports > e0; }, 400);
+  b.want(b.guard_fails == g0 + 1 && b.preset_inits == p0, "no B1 rule in an attempt without a preset start");
+
+  // a DFE preset start with DFE_EN clear arms nothing
+  setup(true);
+  b.in.cfg.dfe_en = false;
+  b.until([&] { return b.model.phase() == kTadp; }, 200);
+  b.in.cfg.dfe_en = true;
+  e0 = b.exports;
+  g0 = b.guard_fails;
+  b.until([&] { return b.exports > e0; }, 400);
+  b.want(b.guard_fails == g0, "no B1 rule without a DFE preset start");
+}
+
 // TRAIN_LIMIT restarts in TDFE and in TADP, and RESTART_LIMIT of 0
 static void case_train_limit(Bench& b) {
   for (int in_tdfe = 0; in_tdfe < 2; ++in_tdfe) {
@@ -879,6 +939,7 @@ int main(int argc, char** argv) {
       {"starts", case_starts},
       {"first_ffe_shift", case_first_ffe_shift},
       {"guard_restart", case_guard_restart},
+      {"b1_attempt", case_b1_attempt},
       {"train_limit", case_train_limit},
       {"random", random_run},
   };
