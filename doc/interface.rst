@@ -1491,6 +1491,18 @@ The events are reported in cycle ``s + 1``, also when it is a flush cycle:
 ``RESTART``), and for a stop the ``full_retrain`` event of section 15.5. One
 strobe gives at most one retry, whichever condition causes it.
 
+With ``TRAIN_LIMIT`` not 0 training ends within a bound. Let ``e`` be a
+strobe that enters TSET from HOLD with ``SCHED_EN`` set and no export
+running. While the mode stays TRAIN without a flush, and ``SCHED_EN``,
+``T_SETTLE``, ``TRAIN_LIMIT`` and ``RESTART_LIMIT`` keep their values, an
+export trigger passes the guard or the schedule stops no later than the
+strobe ``(RESTART_LIMIT + 1) * (T_SETTLE + 256 * TRAIN_LIMIT)`` strobes after
+``e``, with a ``T_SETTLE`` of 0 counted as 1. After a stop
+``full_retrain_o`` rises at the end of the following cycle. ``FFE_HOLD`` does
+not add to the bound, because ``U`` counts the strobes of TDFE as well. When
+no set reaches ``EXPORT_MSE`` the stop falls exactly on that strobe. With the
+reset values the bound is 4 x 65,792 = 263,168 strobes.
+
 14 Checkpoint store
 ===================
 

@@ -539,6 +539,64 @@ module dk_sched
   // Assertions
   // ==========================================================================
 
+`ifndef SYNTHESIS
+  // Training progress bound: from a TSET entry out of HOLD with no export
+  // running, the stop or an export start falls within (RESTART_LIMIT + 1)
+  // attempts of T_SETTLE + 256 x TRAIN_LIMIT strobes. The watch is dropped
+  // when a field it depends on changes.
+  localparam int unsigned ProgressWidth = 32;
+
+  typedef logic [ProgressWidth-1:0] progress_t;
+
+  logic                    progress_armed_q;
+  progress_t               progress_strobes_q;
+  timer_t                  progress_settle_q;
+  timer_t                  progress_limit_q;
+  logic [RestartWidth-1:0] progress_restarts_q;
+  logic                    progress_entry;
+  logic                    progress_kept;
+  progress_t               progress_bound;
+
+  assign progress_entry = strobe && (phase_q == PhaseHold) && (phase_d == PhaseTset)
+                       && cfg_i.sched_en && (train_cfg_i.train_limit != '0) && !export_busy_i;
+
+  assign progress_kept = cfg_i.sched_en && (cfg_i.t_settle == progress_settle_q)
+                      && (train_cfg_i.train_limit == progress_limit_q)
+                      && (train_cfg_i.restart_limit == progress_restarts_q);
+
+  assign progress_bound = (progress_t'(progress_restarts_q) + progress_t'(1))
+                        * (((progress_settle_q == '0) ? progress_t'(1) : progress_t'(progress_settle_q))
+                           + (progress_t'(progress_limit_q) << 8));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_armed_q    <= 1'b0;
+      progress_strobes_q  <= '0;
+      progress_settle_q   <= '0;
+      progress_limit_q    <= '0;
+      progress_restarts_q <= '0;
+    end else if (progress_entry) begin
+      progress_armed_q    <= 1'b1;
+      progress_strobes_q  <= '0;
+      progress_settle_q   <= cfg_i.t_settle;
+      progress_limit_q    <= train_cfg_i.train_limit;
+      progress_restarts_q <= train_cfg_i.restart_limit;
+    end else if (progress_armed_q) begin
+      if ((phase_d == PhaseOff) || (phase_d == PhaseHold) || export_start || stop
+          || !progress_kept) begin
+        progress_armed_q <= 1'b0;
+      end
+      if (strobe) begin
+        progress_strobes_q <= progress_strobes_q + progress_t'(1);
+      end
+    end
+  end
+
+  `DK_ASSERT(a_train_progress, progress_armed_q && progress_kept && strobe && !flush && !mode_change
+             && (progress_strobes_q + progress_t'(1) >= progress_bound) |-> stop || export_start,
+             clk_i, rst_ni)
+`endif
+
   `DK_ASSERT(a_phase_on_strobe_or_flush, (phase_q != $past(phase_q)) |-> $past
                                          (ctrl_i.strobe || ctrl_i.flush), clk_i, rst_ni)
   `DK_ASSERT(a_timer_on_strobe_or_flush, (timer_q != $past(timer_q)) |-> $past

@@ -824,6 +824,36 @@ static void case_train_limit(Bench& b) {
   b.want(b.model.phase() == kTset, "restart from TDFE after an earlier export");
 }
 
+// with no set below EXPORT_MSE the stop falls exactly on strobe
+// (RESTART_LIMIT + 1) x (T_SETTLE + 256 x TRAIN_LIMIT) after the TSET entry
+static void case_progress_bound(Bench& b) {
+  const int settles[] = {0, 5, 37};
+  const int hold[] = {0, 300, 900};
+  for (int k = 0; k < 3; ++k) {
+    b.in.cfg = small_config();
+    b.in.cfg.preset_en = k != 0;
+    b.in.cfg.ffe_hold = hold[k];
+    b.in.cfg.t_settle = settles[k];
+    b.in.cfg.train_limit = k + 1;
+    b.in.cfg.restart_limit = k * 3;
+    b.in.cfg.export_mse = 0;
+    b.reset(k % (SCHED_AP_BUILD ? 2 : 3) + SCHED_AP_BUILD);
+    b.in.mode = kModeTrain;
+    b.until([&] { return b.model.phase() == kTset; }, 200);
+    const int64_t bound = int64_t(b.in.cfg.restart_limit + 1) *
+                          (std::max(b.in.cfg.t_settle, 1) + 256 * int64_t(b.in.cfg.train_limit));
+    const int64_t s0 = b.stops, r0 = b.restarts;
+    int64_t strobes = 0;
+    while (b.stops == s0 && strobes <= bound + 10) {
+      b.step();
+      if (b.in.strobe) ++strobes;
+    }
+    b.want(strobes == bound, "stop " + std::to_string(strobes) + " strobes after the TSET entry, bound " +
+                                 std::to_string(bound));
+    b.want(b.restarts - r0 == b.in.cfg.restart_limit, "every restart taken");
+  }
+}
+
 // ============================================================================
 // Random run
 // ============================================================================
@@ -941,6 +971,7 @@ int main(int argc, char** argv) {
       {"guard_restart", case_guard_restart},
       {"b1_attempt", case_b1_attempt},
       {"train_limit", case_train_limit},
+      {"progress_bound", case_progress_bound},
       {"random", random_run},
   };
   if (argc > 1 && std::string(argv[1]) == "--list") {
