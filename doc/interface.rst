@@ -1450,6 +1450,17 @@ phase is HOLD or OFF, so it is clear after reset, after a cursor-only start,
 and after a preset start with ``DFE_EN`` clear. ``ADAPT_CTRL.PRESET_EN`` at
 the trigger plays no part.
 
+The rules cover the wrong locks of the guard study (Design Review, section
+7.5) as follows. GAIN rejects a collapsed FFE and part of the early locks,
+whose ``G`` of 0.73 to 0.81 straddles ``GAIN_MIN``. MAIN rejects the early
+lock (main tap 5) and a set one symbol late (main tap 7). After a preset
+start B1 rejects the lock of ``hold_pc``, the early lock and the late lock at
+55 m 10G, while the late lock at 30 m 2.5G lies only 0.05 beyond
+``B1_WINDOW``. MAIN is thus the only rule that rejects the late lock in every
+case and the early lock without a preset start, so ``MAIN_EN`` must stay set.
+Without a preset start the lock of ``hold_pc`` passes GAIN and MAIN and is
+not rejected by the guard.
+
 ``ADAPT_CTRL`` and the step fields reach the controls one cycle after they
 apply to the schedule (section 13.2).
 
@@ -1483,7 +1494,10 @@ set, the phase and ``T`` go on as if no retry were due (TDFE still goes to
 TADP and ``A`` still anneals), and the full-retrain request of section 15.5 is
 raised. No trigger, guard or limit is judged while the stop flag is set, so
 no export follows in this TRAIN. A ``RESTART_LIMIT`` of 0 stops at the first
-due retry.
+due retry. ``RESTART_LIMIT`` has four bits, so one TRAIN makes at most 15
+restarts. A search over more cable classes than that leaves TRAIN through the
+full-retrain request of the stop, and the host continues it after TRAIN is
+entered again.
 
 The events are reported in cycle ``s + 1``, also when it is a flush cycle:
 ``guard_fail`` for every failed guard (counted in ``GUARD_FAIL_CNT``),
