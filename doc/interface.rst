@@ -562,7 +562,9 @@ by half an LSB per vector, which the loop could only cancel with a standing
 phase error.
 
 ``IN'`` is the integrator after this update (unchanged in master mode,
-``master_i`` high). The offsets follow only the difference between a pair's
+``master_i`` high). In slave mode the integrator takes up only a residual
+frequency error, because the frequency of a slave must be removed outside
+the block (section 13.2). The offsets follow only the difference between a pair's
 error and the average, so the common phase and the offsets cannot drift
 against each other while their sum stays put. The loop state of vector ``w`` is written at the end of
 cycle ``c_adc(w) + 23``, and ``TIM_EN`` and the loop hold of the supervisor
@@ -1341,36 +1343,47 @@ beside the adaptation controls. In every cycle ``t`` their ``preset`` and
 ``ffe_pc`` bits are ``ADAPT_CTRL.PRESET_EN`` and ``ADAPT_CTRL.FFE_PC`` as they
 stood in cycle ``t - 1``, in every phase.
 
-A timing slave acquires the far-end signal in TRAIN. The loop starts with
-``IN = 0`` after reset, and its detector error is 0 in QUIET, so nothing is
-learnt before TRAIN. The phase word moves the sampling of the echo and NEXT
-with that of the far-end signal, while the transmit symbols stay on
-``clk_i``, so a loop that follows a frequency error of the far-end signal
-also moves the echo and NEXT away from the cancellers trained in QCAN, and in
-TRAIN they follow such a movement only over a few codes. The frequency of
-``clk_i`` must therefore match the partner's before TRAIN, and the loop
-removes only a residual error. With the ``ADAPT_CTRL`` enables, ``SCHED_EN``,
+A timing slave must have its frequency error removed outside the block. The
+echo and NEXT are sampled at the loop's phase, like the far-end signal, while
+the transmit symbols stay on ``clk_i``. A loop that followed a lasting
+frequency error would therefore move the echo and NEXT away from the
+cancellers trained in QCAN, which in TRAIN follow such a movement only over a
+few codes. The system must derive ``clk_i``, and with it the transmit and
+sampling clocks of the converters, from the frequency recovered from the
+partner, so that only a residual error reaches the loop. The loop starts with
+``IN = 0`` after reset and its detector error is 0 in QUIET, so nothing is
+learnt before TRAIN.
+
+The residual error is given as a phase budget, the phase in codes that it
+accumulates on the far-end signal from the first TRAIN strobe to the export.
+One ppm moves the phase by 0.001024 codes per symbol, so a lasting 0.1 ppm
+accumulates about 7.8 codes over a TRAIN of 38,000 vectors in the full build
+and 3.9 codes in the ap build. With the ``ADAPT_CTRL`` enables, ``SCHED_EN``,
 ``PRESET_EN`` and ``CTRL.TIM_EN`` set, the presets of the cable written,
-``TIM_STEP`` at ``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14 and the
-schedule registers at their reset values, the block trains through the
-schedule from reset with either residual of the table below, of either sign,
-on the far-end signal alone, taken from the first TRAIN strobe on. The other
-``CTRL`` loops may be on or off.
+``TIM_STEP`` written by the host to ``KP_SHIFT`` 2, ``KI_SHIFT`` 8 and
+``KO_SHIFT`` 14 (its reset value differs) and the schedule registers at their
+reset values, training tolerates an excursion of 12 codes built up at 10 ppm
+and then held, and a lasting error of 0.1 ppm, of either sign. The other
+``CTRL`` loops may be on or off. The table below gives the cases in which
+these figures were run, on the bit-exact model with the error on the far-end
+signal alone and one noise-free seed per case. The design has not run them,
+and the 10G 100 m and 5G full cases were not run (Known Issues).
 
-.. table:: Residual frequency error tolerated in training
+.. table:: Residual frequency error in training, cases run
 
-   ======  ==========  ==========================================  ================
-   Rate    Build       Error held to an excursion of 12 codes      Lasting error
-   ======  ==========  ==========================================  ================
-   10G     full        10 ppm                                      0.1 ppm
-   5G      full        10 ppm                                      0.1 ppm
-   2.5G    full        10 ppm                                      0.1 ppm
-   5G      ap          10 ppm                                      0.1 ppm
-   2.5G    ap          10 ppm                                      0.1 ppm
-   ======  ==========  ==========================================  ================
+   ======  =====  =====  ========================  ===============================
+   Rate    Build  Cable  12 codes at 10 ppm        Lasting error
+   ======  =====  =====  ========================  ===============================
+   10G     full   30 m   trains                    0.1 to 0.3 ppm train, 0.5 not
+   2.5G    full   100 m  trains                    0.1 ppm trains, 0.2 ppm not
+   5G      ap     100 m  not run                   0.1 ppm trains
+   2.5G    ap     55 m   trains                    not run
+   ======  =====  =====  ========================  ===============================
 
-One ppm moves the phase by 0.001024 codes per symbol. The pair offsets must
-follow slowly in training. While the FFE adapts it can take up a phase shift
+An excursion built up faster is outside the budget, because 100 ppm held to 8
+or 16 codes did not train on 100 m 2.5G in the full build.
+
+The pair offsets must follow slowly in training. While the FFE adapts it can take up a phase shift
 of its own pair, and an offset loop as fast as the common loop (``KO_SHIFT``
 2) walks along with it until a pair's MSE stays above ``EXPORT_MSE``, even
 without a frequency error.
