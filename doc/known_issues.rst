@@ -116,9 +116,9 @@ weaknesses found by probes and by reasoning.
        0.49 dB below the NumPy reference, inside the seed spread described
        in section 2.
    * - Timing hold in TRAIN
-     - With ``PRESET_EN`` clear the timing loop receives no update in TDFE
-       and in TADP until the FFE anneal ends (``FFE_HOLD`` plus
-       ``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 20,480 at the reset
+     - With ``PRESET_EN`` clear the schedule skips TDFE, and the timing
+       loop receives no update in TADP until the FFE anneal ends
+       (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 at the reset
        values). In slave mode a frequency offset is not tracked in that time,
        and the loop starts with the phase error it built up. With
        ``PRESET_EN`` set the loop runs from the first TDFE strobe.

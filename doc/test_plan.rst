@@ -38,9 +38,13 @@ for the design and requires each of 22 planted faults in a copy of the model
 to be caught. The training schedule ``dk_sched`` has a unit testbench
 (``make test-sched``) with its own cycle model of the Interface Specification,
 sections 13.1 to 13.5. Directed cases take TRAIN through TSET, TDFE and TADP
-to the export, select the cursor-only and the preset start, fail each guard
-rule on one pair until the stop and reach the training limit in TDFE and in
-TADP. A random run of both builds then draws modes, rates, flushes, the
+to the export, select the cursor-only and the preset start, check that the
+first FFE update of TADP reads ``FFE_START`` after reset and after a restart,
+fail each guard rule on one pair until the stop, run attempts without a DFE
+preset start in which the B1 rule must not apply, reach the training limit in
+TDFE and in TADP, and place the stop on the exact strobe of the progress bound
+of section 13.5 for three sets of limits. The assertion ``a_train_progress``
+checks the same bound in every case. A random run of both builds then draws modes, rates, flushes, the
 configuration, the MSE and the guard measures, and must reach an export, a
 guard failure, a restart, a stop and both starts. Every output is compared
 with the model every cycle.
