@@ -555,6 +555,7 @@ module dk_sched
   logic [RestartWidth-1:0] progress_restarts_q;
   logic                    progress_entry;
   logic                    progress_kept;
+  progress_t               progress_attempt;
   progress_t               progress_bound;
 
   assign progress_entry = strobe && (phase_q == PhaseHold) && (phase_d == PhaseTset)
@@ -564,9 +565,10 @@ module dk_sched
                       && (train_cfg_i.train_limit == progress_limit_q)
                       && (train_cfg_i.restart_limit == progress_restarts_q);
 
-  assign progress_bound = (progress_t'(progress_restarts_q) + progress_t'(1))
-                        * (((progress_settle_q == '0) ? progress_t'(1) : progress_t'(progress_settle_q))
-                           + (progress_t'(progress_limit_q) << 8));
+  assign progress_attempt = ((progress_settle_q == '0) ? progress_t'(1)
+                                                        : progress_t'(progress_settle_q))
+                          + (progress_t'(progress_limit_q) << 8);
+  assign progress_bound = (progress_t'(progress_restarts_q) + progress_t'(1)) * progress_attempt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
