@@ -124,17 +124,39 @@ weaknesses found by probes and by reasoning.
    * - Export of a collapsed set
      - At 100 m 10G with ``FFE_START`` 5 the NumPy model reaches a TRAIN MSE
        below ``EXPORT_MSE`` with the FFE collapsed (combined cursor gain
-       0.02), so the MSE trigger of section 13.4 can export a meaningless
-       set. The symbol check in DATA would show it; the trigger does not.
+       0.02), so the MSE trigger alone can export a meaningless set. The
+       export guard of section 13.4 rejects it with the GAIN rule enabled
+       (the reset value). With every rule disabled the trigger exports it
+       as before.
    * - Close comparisons
      - ``adapt_30m_10g`` and ``adapt_30m_5g_noisy_ap`` pass with one pair
        0.49 dB below the NumPy reference, inside the seed spread described
        in section 2.
    * - Timing hold in TRAIN
-     - The timing loop receives no update in TADP until the FFE anneal ends
-       (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 vectors with
-       the test settings). In slave mode a frequency offset is not tracked in
-       that time, and the loop starts with the phase error it built up.
+     - With ``PRESET_EN`` clear the schedule skips TDFE, and the timing
+       loop receives no update in TADP until the FFE anneal ends
+       (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 at the reset
+       values). In slave mode a frequency offset is not tracked in that time,
+       and the loop starts with the phase error it built up. With
+       ``PRESET_EN`` set the loop runs from the first TDFE strobe.
+   * - Frequency error in slave training
+     - A slave does not train with a lasting frequency error of more than
+       about 0.1 ppm, because the phase word that follows the far-end signal
+       moves the echo and NEXT sampling away from the cancellers (Interface
+       Specification, section 13.2). Training through a real crystal offset
+       needs a transmit clock that follows the loop, or cancellers that
+       follow the phase, and neither is built. The tolerances of section 13.2
+       were checked only with the bit-exact model standing in for the design,
+       by a scenario that is not in the suite, with the error on the far-end
+       signal alone, one noise-free seed per run: a lasting 0.1 ppm on 100 m
+       2.5G full and 100 m 5G ap, 0.1 to 0.3 ppm on 30 m 10G, 10 ppm held to
+       12 codes on 30 m 10G, 100 m 2.5G full and 55 m 2.5G ap exported near
+       38,000 TRAIN vectors with no symbol error in DATA, while a lasting
+       0.5 ppm (30 m 10G), 0.2 ppm (100 m 2.5G full) and 100 ppm held to 8
+       or 16 codes (100 m 2.5G full) did not export. With the error applied
+       to the echo and NEXT as well, the same scenario trained at up to
+       100 ppm. The 100 m 10G case was not run, and the design itself has
+       not run the scenario.
    * - DFE summing-point clamp in a flush cycle
      - ``dk_dfe`` masks the clamp of its summing point with the flush before
        the event register, so the clamp of a vector arriving in the flush
