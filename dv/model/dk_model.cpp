@@ -40,6 +40,16 @@ double Model::mse(int pair) const {
   return double(state_->mse_acc[pair]) / double(1 << 22);
 }
 
+int Model::guard_gain(int pair) const {
+  if (pair < 0 || pair >= kPairs) return 0;
+  return state_->guard[pair].gain;
+}
+
+bool Model::guard_main_tap(int pair) const {
+  if (pair < 0 || pair >= kPairs) return false;
+  return (state_->guard[pair].main_line >> kMainTapDelay) & 1u;
+}
+
 // ============================================================================
 // Reset
 // ============================================================================
@@ -258,6 +268,7 @@ void Model::State::step(const PortsIn& in) {
   if (apb_apply) reg_write(apb_offset, apb_wdata, apb_strb);
   count_events();
   status_ready = ready_at_end();
+  guard_measures_end();
 
   // rate, mode and strobe counter
   if (flush_now) {

@@ -75,6 +75,8 @@ class Model {
 
   // observation for reports, not compared with the design
   double mse(int pair) const;   // in level squared
+  int    guard_gain(int pair) const;   // gain_o
+  bool   guard_main_tap(int pair) const;   // main_tap_o
 
  private:
   struct State;

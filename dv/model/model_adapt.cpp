@@ -10,6 +10,26 @@ namespace {
 
 bool training_or_data(int mode) { return mode == kModeTrain || mode == kModeData; }
 
+// Q^T Q on the gradient sums: two passes against the next tap, then two
+// against the previous one, each pass over all taps at once.
+void precondition(int64_t g[kFfeTaps]) {
+  int64_t v[kFfeTaps];
+  for (int pass = 0; pass < 2; ++pass) {
+    for (int k = 0; k < kFfeTaps; ++k) {
+      const int64_t next = k + 1 < kFfeTaps ? g[k + 1] : 0;
+      v[k] = g[k] - next + floor_shift(next, 2);
+    }
+    std::memcpy(g, v, sizeof(v));
+  }
+  for (int pass = 0; pass < 2; ++pass) {
+    for (int k = 0; k < kFfeTaps; ++k) {
+      const int64_t prev = k > 0 ? g[k - 1] : 0;
+      v[k] = g[k] - prev + floor_shift(prev, 2);
+    }
+    std::memcpy(g, v, sizeof(v));
+  }
+}
+
 }  // namespace
 
 // ============================================================================
@@ -19,10 +39,19 @@ bool training_or_data(int mode) { return mode == kModeTrain || mode == kModeData
 void Model::State::adapt_reset() {
   std::memset(&adapt_path, 0, sizeof(adapt_path));
   std::memset(dfe_word, 0, sizeof(dfe_word));
+  std::memset(ffe_preset, 0, sizeof(ffe_preset));
+  std::memset(dfe_preset, 0, sizeof(dfe_preset));
+  std::memset(guard, 0, sizeof(guard));
+  for (int p = 0; p < kPairs; ++p) guard[p].main_line = kMainTapReset;
 }
 
 void Model::State::adapt_flush() {
   std::memset(&adapt_path, 0, sizeof(adapt_path));
+  for (int p = 0; p < kPairs; ++p) {
+    guard[p].gain_acc   = 0;
+    guard[p].gain_count = 0;
+    guard[p].gain       = 0;
+  }
 }
 
 // Update saturations of the previous cycle. Nothing is reported in a flush cycle.
@@ -153,16 +182,19 @@ void Model::State::stage_ffe_update(const RxVector& v) {
   for (int p = 0; p < kPairs; ++p) {
     if (window_flagged(p, v.seq, window + 1)) continue;
 
-    int64_t step[kFfeTaps];
+    int64_t g[kFfeTaps];
     for (int k = 0; k < kFfeTaps; ++k) {
-      int64_t g = 0;
+      g[k] = 0;
       for (int l = 0; l < lanes; ++l) {
         const int64_t m = v.seq * lanes + l - k;
         if (m < 0) continue;
-        g += int64_t(v.err[p][l]) * record(m / lanes).canc[p][m % lanes];
+        g[k] += int64_t(v.err[p][l]) * record(m / lanes).canc[p][m % lanes];
       }
-      step[k] = round_shift(g, shift);
     }
+    if (v.mode == kModeTrain && v.ffe_pc) precondition(g);
+
+    int64_t step[kFfeTaps];
+    for (int k = 0; k < kFfeTaps; ++k) step[k] = round_shift(g[k], shift);
 
     // the taps beside the cursor move together in DATA
     if (v.mode == kModeData) {
@@ -292,16 +324,72 @@ void Model::State::canceller_updates() {
 // ============================================================================
 
 void Model::State::equalizer_init() {
+  const bool preset = super.adapt.preset;
   if (super.adapt.ffe_init) {
     const int32_t cursor = int32_t(wrap_s(int64_t(ffe_init_value()) * 256, 28));
     for (int p = 0; p < kPairs; ++p) {
       for (int k = 0; k < kFfeTaps; ++k) {
-        ffe_word[p][k] = k == kFfeCursor ? cursor : 0;
+        if (preset) {
+          ffe_word[p][k] = ffe_preset[p][k];
+        } else {
+          ffe_word[p][k] = k == kFfeCursor ? cursor : 0;
+        }
         ffe_filt[p][k] = int32_t(floor_shift(ffe_word[p][k], 8));
       }
     }
   }
-  if (super.adapt.dfe_init) std::memset(dfe_word, 0, sizeof(dfe_word));
+  if (super.adapt.dfe_init) {
+    if (preset) {
+      std::memcpy(dfe_word, dfe_preset, sizeof(dfe_word));
+    } else {
+      std::memset(dfe_word, 0, sizeof(dfe_word));
+    }
+  }
+}
+
+// ============================================================================
+// Export guard measures
+// ============================================================================
+
+// Mean of s[n] * Yu[n] over blocks of unflagged TRAIN symbols. A vector of
+// another mode empties the block and clears the measure.
+void Model::State::guard_gain_update(const RxVector& v) {
+  for (int p = 0; p < kPairs; ++p) {
+    Guard& g = guard[p];
+    if (v.mode != kModeTrain) {
+      g.gain_acc   = 0;
+      g.gain_count = 0;
+      g.gain       = 0;
+      continue;
+    }
+    if (v.flagged[p]) continue;
+    for (int l = 0; l < lanes; ++l) {
+      g.gain_acc += v.q[p][l] >= 0 ? v.yu[p][l] : -int64_t(v.yu[p][l]);
+      if (++g.gain_count == kGainBlock) {
+        bool hit = false;
+        g.gain       = int32_t(sat_s(floor_shift(g.gain_acc, 10), 16, hit));
+        g.gain_acc   = 0;
+        g.gain_count = 0;
+      }
+    }
+  }
+}
+
+// Registered measures from the state at the end of this cycle
+void Model::State::guard_measures_end() {
+  for (int p = 0; p < kPairs; ++p) {
+    Guard& g = guard[p];
+    const int64_t cursor = ffe_filt[p][kFfeCursor];
+    const int64_t cursor_mag = cursor < 0 ? -cursor : cursor;
+    bool main = true;
+    for (int k = 0; k < kFfeTaps && main; ++k) {
+      const int64_t tap = ffe_filt[p][k];
+      if ((tap < 0 ? -tap : tap) > cursor_mag) main = false;
+    }
+    g.main_line = (g.main_line << 1) | (main ? 1u : 0u);
+    g.b1_preset = g.b1_next;
+    g.b1_next   = int32_t(floor_shift(dfe_preset[p][0], 8));
+  }
 }
 
 }  // namespace dk

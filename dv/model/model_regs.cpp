@@ -41,9 +41,11 @@ bool Model::State::bus_mapped(uint32_t addr) const {
   if (local < 0x100) return int(local) < echo_taps;
   if (local < 0x1C0) return int((local - 0x100) & 0x3F) < next_taps;
   if (local < 0x1C0 + kFfeTaps) return true;
+  if (local >= 0x1E0 && local < 0x1E0 + kFfeTaps) return true;
   if (local >= 0x201 && local <= 0x230) return true;
   if (local >= 0x240 && local <= 0x242) return true;
   if (local >= 0x301 && local <= 0x330) return true;
+  if (local >= 0x341 && local <= 0x370) return true;
   return local == 0x250;
 }
 
@@ -56,11 +58,13 @@ uint32_t Model::State::bus_read(uint32_t addr) const {
   const uint32_t local = addr & 0x3FF;
   if (local < 0x100) return uint32_t(echo_word[pair][local]);
   if (local < 0x1C0) return uint32_t(next_word[pair][(local - 0x100) >> 6][local & 0x3F]);
-  if (local < 0x200) return uint32_t(ffe_word[pair][local - 0x1C0]);
+  if (local < 0x1E0) return uint32_t(ffe_word[pair][local - 0x1C0]);
+  if (local < 0x200) return uint32_t(ffe_preset[pair][local - 0x1E0]);
   if (local < 0x240) return uint32_t(int32_t(shadow[pair][local - 0x201]));
   if (local == 0x240) return uint32_t(gain_state[pair]);
   if (local == 0x241) return uint32_t(dc_state[pair]);
   if (local == 0x242) return uint32_t(blw_state[pair]);
+  if (local >= 0x341) return uint32_t(dfe_preset[pair][local - 0x341]);
   if (local >= 0x301) return uint32_t(dfe_word[pair][local - 0x301]);
   return uint32_t(offset[pair]);
 }
@@ -82,10 +86,12 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
     const int k = int(local & 0x3F);
     next_word[pair][j][k] = word;
     next_filt[pair][j][k] = int32_t(floor_shift(word, 8));
-  } else if (local < 0x200) {
+  } else if (local < 0x1E0) {
     const int32_t word = int32_t(wrap_s(data, 28));
     ffe_word[pair][local - 0x1C0] = word;
     ffe_filt[pair][local - 0x1C0] = int32_t(floor_shift(word, 8));
+  } else if (local < 0x200) {
+    ffe_preset[pair][local - 0x1E0] = int32_t(wrap_s(data, 28));
   } else if (local < 0x240) {
     // tap 1 limited to the load stream's range, reported in the next cycle
     const int tap = int(local - 0x200);
@@ -103,6 +109,8 @@ void Model::State::bus_write(uint32_t addr, uint32_t data) {
     dc_state[pair] = wrap_s(data, 24);
   } else if (local == 0x242) {
     blw_state[pair] = wrap_s(data, 24);
+  } else if (local >= 0x341) {
+    dfe_preset[pair][local - 0x341] = int32_t(wrap_s(data, 24));
   } else if (local >= 0x301) {
     dfe_word[pair][local - 0x301] = int32_t(wrap_s(data, 24));
   } else {
@@ -190,7 +198,7 @@ bool Model::State::reg_mapped(uint32_t offset) const {
   if (offset <= kRegFfeStep) return true;
   if (offset >= kRegCoefAddr && offset <= kRegFfeStepLive) return true;
   if (offset >= kRegUnderrunCnt && offset <= kRegTimSatCnt) return true;
-  if (offset >= kRegSchedHold && offset <= kRegRecCntLast) return true;
+  if (offset >= kRegSchedHold && offset <= kRegLast) return true;
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
     return ((offset - kRegPairBase) % kRegPairStride) <= kRegPairMseRef;
   }
@@ -267,6 +275,11 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     case kRegRecVerify:    return rec_verify;
     case kRegRecRetrain:   return rec_retrain;
     case kRegRecLimit:     return rec_limit;
+    case kRegSchedTrain:   return sched_train;
+    case kRegGuardGain:    return guard_gain;
+    case kRegGuardCtrl:    return guard_ctrl;
+    case kRegGuardFailCnt: return guard_fail_cnt;
+    case kRegRestartCnt:   return restart_cnt;
     default:               break;
   }
   if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) return rec_cnt[(offset - kRegRecCntFirst) / 4];
@@ -331,6 +344,11 @@ void Model::State::reg_write(uint32_t offset, uint32_t wdata, uint8_t strb) {
     case kRegRecVerify:   rec_verify  = merge(rec_verify, wdata, strb, 0xFFFFFFFFu);  return;
     case kRegRecRetrain:  rec_retrain = merge(rec_retrain, wdata, strb, 0xFFFFFFFFu); return;
     case kRegRecLimit:    rec_limit   = merge(rec_limit, wdata, strb, kMaskRecLimit); return;
+    case kRegSchedTrain:  sched_train = merge(sched_train, wdata, strb, 0xFFFFFFFFu);   return;
+    case kRegGuardGain:   guard_gain  = merge(guard_gain, wdata, strb, kMaskGuardGain); return;
+    case kRegGuardCtrl:   guard_ctrl  = merge(guard_ctrl, wdata, strb, kMaskGuardCtrl); return;
+    case kRegGuardFailCnt: if (strobe0) guard_fail_cnt = 0; return;
+    case kRegRestartCnt:   if (strobe0) restart_cnt = 0; return;
     default: break;
   }
   if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) {
@@ -463,6 +481,8 @@ void Model::State::count_events() {
   if (events.load_error) load_err_cnt = count_up(load_err_cnt);
   if (events.tim_sat)    tim_sat_cnt  = count_up(tim_sat_cnt);
   if (events.export_limit) export_limit_cnt = count_up(export_limit_cnt);
+  if (events.guard_fail)   guard_fail_cnt   = count_up(guard_fail_cnt);
+  if (events.restart)      restart_cnt      = count_up(restart_cnt);
 
   if (events.pair[kCntAdcMiss])    status |= kIrqAdcMissing;
   if (events.pair[kCntAdcOff])     status |= kIrqAdcOffstrobe;
@@ -477,6 +497,7 @@ void Model::State::count_events() {
   }
   if (events.export_done)  status |= kIrqExportDone;
   if (events.export_abort) status |= kIrqExportAbort;
+  if (events.restart)      status |= kIrqRestart;
 
   // checkpoint store, reported to the statistics and the supervisor alike
   static const struct { uint8_t event; int counter; uint32_t irq; } kCkptStats[] = {

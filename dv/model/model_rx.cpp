@@ -71,7 +71,11 @@ void Model::State::receive_stages(const PortsIn& in) {
 
   for (int i = rx_count - 1; i >= 0; --i) {
     RxVector& v = rx[(rx_head + i) % kRxSlots];
-    switch (cycle - v.cycle) {
+    const int64_t age = cycle - v.cycle;
+    if (age == kAgeGainWord) guard_gain_update(v);
+    if (age == kAgePcRead) v.ffe_pc = super.adapt.ffe_pc;
+    if (age == kAgeFfeWrite) stage_ffe_update(v);
+    switch (age) {
       case kAgeGainRead:  stage_gain_read(v);           break;
       case kAgeGainWrite: stage_gain_write(v);          break;
       case kAgeDc:        stage_dc(v);                  break;
@@ -87,10 +91,7 @@ void Model::State::receive_stages(const PortsIn& in) {
       case kAgeReport:    stage_report(v);              break;
       case kAgeAdjRead:   stage_adjoint(v);             break;
       case kAgeTimRead:   stage_timing_read(v, in.master); break;
-      case kAgeTimWrite:   // and the FFE update
-        stage_timing(v);
-        stage_ffe_update(v);
-        break;
+      case kAgeTimWrite:  stage_timing(v);              break;
       case kAgeTimReport:  // and the adjoint error arrival
         stage_timing_report(v);
         stage_adjoint_arrival(v);

@@ -46,6 +46,9 @@ class Driver {
   }
 
   int64_t cycle() const { return cycle_; }
+  const Model& model() const { return model_; }
+  void set_mode(int mode) { mode_ = mode; }
+  bool last_error() const { return last_error_; }
 
   // optional source of the ADC and transmit vectors of a cycle
   std::function<void(PortsIn&, const PortsOut&)> traffic;
@@ -90,7 +93,10 @@ class Driver {
         in.pwdata  = data;
         in.pstrb   = 0xF;
       });
-      if (out.pready) return out.prdata;
+      if (out.pready) {
+        last_error_ = out.pslverr;
+        return out.prdata;
+      }
     }
     return 0xDEADBEEFu;
   }
@@ -99,6 +105,7 @@ class Driver {
   Model   model_;
   int     mode_;
   int64_t cycle_ = 0;
+  bool    last_error_ = false;
 };
 
 // symbols (w, l) of vectors 0 .. vectors-1 with 2w + l - k >= 0
@@ -133,25 +140,25 @@ int64_t read_word(Driver& d, uint32_t word_addr, int64_t sample, uint32_t& value
 // ============================================================================
 // FFE: err = -1152 and C = 64 give W[k] += 36 per contributing symbol
 // (g = -73728 per symbol, rnd(g, FFE_FLOOR = 11) = -36). Vector w updates at
-// the end of cycle w + 23, and every Yr stays 0 while the words are below 768.
+// the end of cycle w + 27, and every Yr stays 0 while the words are below 768.
 // ============================================================================
 
 void check_ffe() {
   for (int tap = 0; tap < 12; ++tap) {
-    for (int64_t sample = 24; sample <= 33; sample += 3) {
+    for (int64_t sample = 28; sample <= 37; sample += 3) {
       Driver d(2);
       d.access(true, kAdaptCtrl, kFfeEnable);
       uint32_t value = 0;
       read_word(d, 0x1C0u + uint32_t(tap), sample, value);
-      const int vectors = int(sample - 23);
+      const int vectors = int(sample - 27);
       expect("ffe", tap, sample, int32_t(value), 36 * contributions(vectors, tap));
     }
   }
 }
 
 // ============================================================================
-// DFE: s = +1 and err = -1152 give Bd[k] += rnd(64 * -1152, DFE_SHIFT = 6) =
-// -1152 per contributing symbol. Vector w updates at the end of cycle w + 18,
+// DFE: s = +1 and err = -1152 give Bd[k] += rnd(64 * -1152, DFE_SHIFT = 5) =
+// -2304 per contributing symbol. Vector w updates at the end of cycle w + 18,
 // and vector 4 is the first to read a nonzero tap, so only vectors 0 .. 3 are
 // hand computed.
 // ============================================================================
@@ -164,7 +171,7 @@ void check_dfe() {
       uint32_t value = 0;
       read_word(d, 0x300u + uint32_t(tap), sample, value);
       const int vectors = int(sample - 18);
-      expect("dfe", tap, sample, int32_t(value), int64_t(kErr) * contributions(vectors, tap));
+      expect("dfe", tap, sample, int32_t(value), 2 * int64_t(kErr) * contributions(vectors, tap));
     }
   }
 }
@@ -185,14 +192,15 @@ int64_t side_steps(int vectors) {
   return total;
 }
 
-void check_ffe_data() {
+// FFE_PC set gives the same words, because DATA vectors are never preconditioned.
+void check_ffe_data(uint32_t extra) {
   for (int tap = 0; tap < 12; ++tap) {
-    for (int64_t sample = 24; sample <= 44; sample += 5) {
+    for (int64_t sample = 28; sample <= 48; sample += 5) {
       Driver d(3);
-      d.access(true, kAdaptCtrl, kFfeEnable);
+      d.access(true, kAdaptCtrl, kFfeEnable | extra);
       uint32_t value = 0;
       read_word(d, 0x1C0u + uint32_t(tap), sample, value);
-      const int vectors = int(sample - 23);
+      const int vectors = int(sample - 27);
       const int64_t want = (tap == 5 || tap == 7) ? side_steps(vectors) : 4 * contributions(vectors, tap);
       expect("ffe data", tap, sample, int32_t(value), want);
     }
@@ -201,7 +209,7 @@ void check_ffe_data() {
 
 // ============================================================================
 // Echo and NEXT in QUIET: every code is -288 (index 0), C = 64, so one lane
-// adds rnd(64 * -288, CANC_Q = 7) = -144. Codes of transmit vector v enter
+// adds rnd(64 * -288, CANC_Q = 6) = -288. Codes of transmit vector v enter
 // the history at the end of cycle v + 4, so the regressor of tap k, lane l of
 // vector w is nonzero when 2w + l - k >= 18 (history offset 10 at 10G). The
 // error vector of w arrives in cycle w + 9 and updates block (w + 11) mod 8.
@@ -212,7 +220,7 @@ int64_t canceller_word(int64_t sample, int tap, int taps) {
   int64_t word = 0;
   for (int64_t w = 0; w + 11 < sample; ++w) {
     if ((w + 11) % 8 != tap / (taps / 8)) continue;
-    for (int l = 0; l < 2; ++l) word += (2 * w + l - tap >= 18) ? -144 : 0;
+    for (int l = 0; l < 2; ++l) word += (2 * w + l - tap >= 18) ? -288 : 0;
   }
   return word;
 }
@@ -531,11 +539,11 @@ void check_recovery_registers() {
   });
   expect_reg("MSE_CEIL byte 1", d.access(false, kRecCeil, 0), 0x000011ECu);
 
-  // ADAPT_CTRL gains REC_EN, the new interrupt bits are writable and W1C
+  // ADAPT_CTRL gains REC_EN, PRESET_EN and FFE_PC, the new interrupt bits are writable and W1C
   d.access(true, kAdaptCtrl, 0xFFFFFFFFu);
-  expect_reg("ADAPT_CTRL mask", d.access(false, kAdaptCtrl, 0), 0x0000030Fu);
+  expect_reg("ADAPT_CTRL mask", d.access(false, kAdaptCtrl, 0), 0x0000033Fu);
   d.access(true, kIrqEnable, 0xFFFFFFFFu);
-  expect_reg("IRQ_ENABLE mask", d.access(false, kIrqEnable, 0), 0x0003FFFFu);
+  expect_reg("IRQ_ENABLE mask", d.access(false, kIrqEnable, 0), 0x0007FFFFu);
 }
 
 // ============================================================================
@@ -967,6 +975,428 @@ void check_rate_change_retrain() {
   }
 }
 
+// ============================================================================
+// Training registers: reset values, field masks, preset words on the bus
+// ============================================================================
+
+constexpr uint32_t kSchedSettle  = 0x074;
+constexpr uint32_t kExportMse    = 0x07C;
+constexpr uint32_t kExportDwell  = 0x080;
+constexpr uint32_t kSuperStatus  = 0x084;
+constexpr uint32_t kFfeStep      = 0x03C;
+constexpr uint32_t kSchedTrain   = 0x0D8;
+constexpr uint32_t kGuardGain    = 0x0DC;
+constexpr uint32_t kGuardCtrl    = 0x0E0;
+constexpr uint32_t kGuardFailCnt = 0x0E4;
+constexpr uint32_t kRestartCnt   = 0x0E8;
+constexpr uint32_t kPresetEnable = 1u << 4;
+constexpr uint32_t kFfePc        = 1u << 5;
+constexpr uint32_t kSchedEnable  = 1u << 8;
+constexpr uint32_t kIrqFull      = 1u << 16;
+constexpr uint32_t kIrqRestart   = 1u << 18;
+
+uint32_t coef_read(Driver& d, uint32_t addr) {
+  d.access(true, kCoefAddr, addr);
+  d.access(true, kCoefCmd, 1);
+  return d.access(false, kCoefRdata, 0);
+}
+
+void check_training_registers() {
+  Driver d(0);
+  const struct { uint32_t addr; uint32_t reset; uint32_t all_ones; } regs[] = {
+      {0x038,         0x000D0C06u, 0},
+      {kFfeStep,      0x00050B08u, 0},
+      {0x058,         0x000D0C06u, 0},
+      {0x05C,         0x00050B08u, 0},
+      {kSchedHold,    0x10000040u, 0},
+      {kSchedSettle,  0x01000100u, 0},
+      {kExportMse,    0x00000C00u, 0},
+      {kExportDwell,  0x00004000u, 0},
+      {kSchedTrain,   0x00002000u, 0xFFFFFFFFu},
+      {kGuardGain,    0x05A00360u, 0x0FFF0FFFu},
+      {kGuardCtrl,    0x08000307u, 0x3FFF0F07u},
+      {kGuardFailCnt, 0x00000000u, 0},
+      {kRestartCnt,   0x00000000u, 0},
+  };
+  for (const auto& r : regs) expect_reg("training register reset", d.access(false, r.addr, 0), r.reset);
+  for (const auto& r : regs) {
+    if (r.all_ones == 0) continue;
+    d.access(true, r.addr, 0xFFFFFFFFu);
+    expect_reg("training register mask", d.access(false, r.addr, 0), r.all_ones);
+  }
+  d.access(true, kGuardFailCnt, 0);
+  expect_reg("GUARD_FAIL_CNT writable", uint32_t(d.last_error()), 0);
+
+  // presets read back sign extended from 28 and 24 bits, reset 0
+  const struct { uint32_t addr; uint32_t data; uint32_t want; } words[] = {
+      {0x1E0,            0x0FFFFFFFu, 0xFFFFFFFFu},
+      {0x400 + 0x1F7,    0x07654321u, 0x07654321u},
+      {0x800 + 0x1E6,    0x18000000u, 0xF8000000u},
+      {0x341,            0x00800000u, 0xFF800000u},
+      {0xC00 + 0x370,    0x127FFFFFu, 0x007FFFFFu},
+  };
+  for (const auto& w : words) expect_reg("preset reset", coef_read(d, w.addr), 0);
+  for (const auto& w : words) coef_write(d, w.addr, w.data);
+  d.idle_until(d.cycle() + 8);
+  for (const auto& w : words) expect_reg("preset read back", coef_read(d, w.addr), w.want);
+
+  // the neighbours of the preset ranges are unmapped
+  for (uint32_t addr : {0x1F8u, 0x340u, 0x371u}) {
+    d.access(true, kCoefAddr, addr);
+    d.access(true, kCoefWdata, 1);
+    if (!d.last_error()) {
+      std::printf("FAIL word 0x%03x took a coefficient write\n", addr);
+      ++failures;
+    }
+  }
+}
+
+// ============================================================================
+// Preconditioned FFE update, TRAIN at 10G. With every tap 0, q = 0, err =
+// -1152 and C = 64, the gradient of vector w is g[k] = -73728 n(w, k), n the
+// lanes with 2w + l - k >= 0. Every sum is then a multiple of 2^5 after the
+// four passes, so Q^T Q is exact as a matrix product here:
+// v = (I - 0.75 L)^2 (I - 0.75 U)^2 g, with U[k][k + 1] = L[k + 1][k] = 1.
+// Vectors 0 .. 18 read all-zero taps (vector w reads at w + 9 and the first
+// update lands at the end of 27).
+// ============================================================================
+
+using Matrix = std::vector<std::vector<double>>;
+
+Matrix product(const Matrix& a, const Matrix& b) {
+  Matrix c(24, std::vector<double>(24, 0.0));
+  for (int i = 0; i < 24; ++i) {
+    for (int j = 0; j < 24; ++j) {
+      for (int k = 0; k < 24; ++k) c[i][j] += a[i][k] * b[k][j];
+    }
+  }
+  return c;
+}
+
+Matrix preconditioner() {
+  Matrix upper(24, std::vector<double>(24, 0.0));
+  Matrix lower = upper;
+  for (int k = 0; k < 24; ++k) {
+    upper[k][k] = 1.0;
+    lower[k][k] = 1.0;
+    if (k + 1 < 24) upper[k][k + 1] = -0.75;
+    if (k > 0) lower[k][k - 1] = -0.75;
+  }
+  return product(product(lower, lower), product(upper, upper));
+}
+
+double rnd11(double v) { return std::floor(v / 2048.0 + 0.5); }
+
+void check_ffe_preconditioned() {
+  const Matrix m = preconditioner();
+  for (int64_t sample : {28, 35, 46}) {
+    const int vectors = int(sample - 27);
+    std::vector<double> want(24, 0.0);
+    for (int w = 0; w < vectors; ++w) {
+      for (int i = 0; i < 24; ++i) {
+        double v = 0.0;
+        for (int k = 0; k < 24; ++k) v += m[i][k] * (-73728.0 * double(contributions(w + 1, k) - contributions(w, k)));
+        want[i] -= rnd11(v);
+      }
+    }
+    for (int tap = 0; tap < 24; ++tap) {
+      Driver d(2);
+      d.access(true, kAdaptCtrl, kFfeEnable | kFfePc);
+      uint32_t value = 0;
+      read_word(d, 0x1C0u + uint32_t(tap), sample, value);
+      expect("ffe preconditioned", tap, sample, int32_t(value), int64_t(want[tap]));
+    }
+  }
+}
+
+// ============================================================================
+// Preconditioner rounding, pair 0: the AGC gain state 0x040000 (gain 1/4)
+// and ADC samples 1 and 2 on lanes 0 and 1 give C = 4 and 8, the cursor filter
+// value 1200 and FFE_FLOOR 1. Yr = 1 on both lanes, so err = -1151 and
+// g[k] = -1151 * 12 = -13812 on every tap (g / 4 odd, so passes 2 to 4
+// floor), and u = rnd(v, 1). The enables are written together and reach the controls in
+// cycle r + 1 (r the cycle after the access), so vector w updates when
+// w + 27 >= r + 1 and is preconditioned when also w + 23 >= r + 1 (FFE_PC
+// read at c_adc + 23). The 19 vectors from the first updated one read the
+// written cursor only.
+// ============================================================================
+
+std::vector<double> passes(std::vector<double> g) {
+  for (int pass = 0; pass < 4; ++pass) {
+    std::vector<double> v(24);
+    for (int k = 0; k < 24; ++k) {
+      const int j = pass < 2 ? k + 1 : k - 1;
+      const double other = (j >= 0 && j < 24) ? g[j] : 0.0;
+      v[k] = g[k] - other + std::floor(other / 4.0);
+    }
+    g = v;
+  }
+  return g;
+}
+
+void check_ffe_precondition_rounding() {
+  const double grad = -13812.0;
+  const std::vector<double> step_pc = passes(std::vector<double>(24, grad));
+  for (int tap = 0; tap < 24; ++tap) {
+    Driver d(2);
+    d.traffic = [](PortsIn& in, const PortsOut&) {
+      for (int p = 0; p < dk::kPairs; ++p) {
+        for (int l = 0; l < dk::kMaxLanes; ++l) in.adc_data[p][l] = int16_t(l + 1);
+      }
+    };
+    coef_write(d, 0x240, 0x040000u);
+    coef_write(d, 0x1C6, 1200u << 8);
+    d.access(true, kFfeStep, 0x00050101u);
+    d.access(true, kCommit, 1);
+    d.idle_until(200);
+    d.access(true, kAdaptCtrl, kFfeEnable | kFfePc);
+    const int64_t r      = d.cycle();
+    const int64_t first  = r - 26;
+    const int64_t sample = first + 27 + 19;
+
+    double want = tap == 6 ? 1200.0 * 256.0 : 0.0;
+    for (int64_t w = first; w < first + 19; ++w) {
+      const bool pc = w + 23 >= r + 1;
+      want -= std::floor(((pc ? step_pc[tap] : grad) + 1.0) / 2.0);
+    }
+    uint32_t value = 0;
+    read_word(d, 0x1C0u + uint32_t(tap), sample, value);
+    expect("ffe preconditioner rounding", tap, sample, int32_t(value), int64_t(want));
+  }
+}
+
+// ============================================================================
+// Gain measure, TRAIN at 10G without adaptation: random samples A in
+// [-200, 200], unit AGC gain and no replica give C = 16 A, and the cursor
+// filter value 3000 gives Yu[n] = (48000 A[n - 6] + 2^12) >>> 13 and
+// s[n] = +1 when Yu[n] >= 0. Pair 0 misses vector 700, which with IMP_HOLD
+// 64 flags vectors 700 to 764. A block of 1024 unflagged symbols completed by
+// vector w shows from cycle w + 19. Blocks from vector 40 on only see the
+// written cursor, so blocks 2 and later are compared.
+// ============================================================================
+
+void check_gain_measure() {
+  Driver d(2);
+  std::mt19937 rng(5);
+  std::vector<std::vector<int>> samples(dk::kPairs);
+  const int64_t missing = 700;
+  const int64_t vectors = 3200;
+  std::vector<std::vector<int>> seen(dk::kPairs);
+  d.traffic = [&](PortsIn& in, const PortsOut&) {
+    for (int p = 0; p < dk::kPairs; ++p) {
+      seen[p].push_back(d.model().guard_gain(p));
+      for (int l = 0; l < dk::kMaxLanes; ++l) {
+        const int a = int(rng() % 401) - 200;
+        in.adc_data[p][l] = int16_t(a);
+        samples[p].push_back(p == 0 && d.cycle() == missing ? 0 : a);
+      }
+    }
+    if (d.cycle() == missing) in.adc_valid = 0xE;
+  };
+  for (int p = 0; p < dk::kPairs; ++p) coef_write(d, 0x400u * uint32_t(p) + 0x1C6u, 3000u << 8);
+  d.idle_until(vectors);
+
+  for (int p = 0; p < dk::kPairs; ++p) {
+    std::vector<int> want(size_t(vectors + 19), 0);
+    int64_t sum   = 0;
+    int     count = 0;
+    for (int64_t w = 0; w < vectors; ++w) {
+      if (w + 19 < vectors) want[size_t(w + 19)] = want[size_t(w + 18)];
+      if (p == 0 && w >= missing && w <= missing + 64) continue;
+      for (int l = 0; l < 2; ++l) {
+        const int64_t n  = 2 * w + l;
+        const int64_t a  = n >= 6 ? samples[size_t(p)][size_t(n - 6)] : 0;
+        const int64_t yu = int64_t(std::floor((48000.0 * double(a) + 4096.0) / 8192.0));
+        sum += yu >= 0 ? yu : -yu;
+        if (++count == 1024) {
+          const int64_t mean = int64_t(std::floor(double(sum) / 1024.0));
+          if (w + 19 < vectors) want[size_t(w + 19)] = int(mean);
+          sum   = 0;
+          count = 0;
+        }
+      }
+    }
+    int bad = 0;
+    for (int64_t c = 1100; c < vectors; ++c) {
+      if (seen[size_t(p)][size_t(c)] != want[size_t(c)] && bad++ < 4) {
+        std::printf("FAIL gain measure pair %d cycle %lld: %d, expected %d\n", p, static_cast<long long>(c),
+                    seen[size_t(p)][size_t(c)], want[size_t(c)]);
+        ++failures;
+      }
+    }
+  }
+}
+
+// ============================================================================
+// Main-tap measure: a bus write landing at the end of cycle L shows in
+// main_tap_o from L + 3 (taps as they stand two cycles earlier). The COMMIT
+// access completes in cycle a = r - 1 (r the cycle after the access), the
+// commit strobe is a + 1 at 10G and the write lands at the end of a + 4.
+// ============================================================================
+
+void check_main_tap() {
+  Driver d(0);
+  d.idle_until(4);
+  if (!d.model().guard_main_tap(0)) {
+    std::printf("FAIL main tap: zero taps do not give the cursor\n");
+    ++failures;
+  }
+  const struct { uint32_t tap; int32_t filt; bool main; } writes[] = {
+      {6, 1000, true}, {5, -1000, true}, {5, -1001, false}, {23, 1002, false}, {5, 0, false}, {6, -1002, true},
+  };
+  for (const auto& w : writes) {
+    coef_write(d, 0x400u * 3 + 0x1C0u + w.tap, uint32_t(w.filt) << 8);
+    const int64_t land = d.cycle() - 1 + 4;
+    const bool before = d.model().guard_main_tap(3);
+    d.idle_until(land + 2);
+    if (d.model().guard_main_tap(3) != before) {
+      std::printf("FAIL main tap changed before cycle L + 3 (tap %u)\n", w.tap);
+      ++failures;
+    }
+    d.idle_until(land + 3);
+    if (d.model().guard_main_tap(3) != w.main) {
+      std::printf("FAIL main tap after tap %u = %d: %d, expected %d\n", w.tap, w.filt,
+                  int(d.model().guard_main_tap(3)), int(w.main));
+      ++failures;
+    }
+  }
+}
+
+// ============================================================================
+// Schedule with presets, guard and restarts, 10G, ADC samples 0 (C = 0, so
+// the FFE never moves) and DFE_SHIFT 31 (every DFE step rounds to 0).
+// FFE_START = FFE_FLOOR = 11, EXPORT_MSE 0xFFFFFF (always below), DWELL 1,
+// HOLDOFF 4, T_SETTLE 8, FFE_HOLD 5. TRAIN is sampled first at S:
+// HOLD at the end of S, TSET at the end of S + 4, TDFE at S + 12 with the
+// preset start in S + 13, TADP at S + 17 and the trigger at S + 18, so a
+// round takes 14 strobes.
+//
+// Guard case: FFE preset tap 5 above tap 6 (MAIN rule, RESTART_LIMIT 2).
+// The taps stand from S + 14, main_tap_o is 0 from S + 16 and the guard
+// registered in S + 17 fails at S + 18, S + 32 and S + 46. The first two
+// restart (events in S + 19 and S + 33, irq_o with RESTART enabled from
+// S + 21), the third stops: full_retrain event in S + 47, full_retrain_o
+// from S + 48, TADP kept, no export.
+//
+// Limit case: no rule, EXPORT_MSE 0 (no trigger), TRAIN_LIMIT 1 and
+// RESTART_LIMIT 1. U counts the TDFE and TADP strobes from S + 13, so the
+// retry is due at S + 13 + 255 = S + 268 (restart, irq_o from S + 271) and
+// again at S + 532 (stop, full_retrain_o from S + 534).
+//
+// Cursor case: PRESET_EN clear and FFE_HOLD 0, MAIN and B1 rules (B1 does not
+// apply without PRESET_EN, b[1] being 0 against the preset 0x1234). The strobe entering
+// TSET (S + 4) gives the cursor-only start, TSET goes to TADP at S + 12, the
+// guard passes at S + 13 and ex_valid_o is high from S + 15.
+// ============================================================================
+
+enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late };
+
+void check_schedule(Round round) {
+  const char* names[] = {"guard restart", "limit restart", "cursor start", "no start", "late preset"};
+  const char* name = names[int(round)];
+  Driver d(0);
+  std::vector<PortsOut> outs;
+  int64_t start = -1;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    for (int p = 0; p < dk::kPairs; ++p) {
+      for (int l = 0; l < dk::kMaxLanes; ++l) in.adc_data[p][l] = 0;
+    }
+    in.ex_ready = true;
+    if (start >= 0) outs.push_back(out);
+  };
+  for (int p = 0; p < dk::kPairs; ++p) {
+    const uint32_t base = 0x400u * uint32_t(p);
+    coef_write(d, base + 0x1E5u, 3000u << 8);
+    coef_write(d, base + 0x1E6u, 2000u << 8);
+    coef_write(d, base + 0x341u, 0x123456u);
+  }
+  d.access(true, kFfeStep, 0x001F0B0Bu);
+  d.access(true, kCommit, 1);
+  d.access(true, kSchedHold, 0x00010004u);
+  d.access(true, 0x074, 0x00080001u);
+  d.access(true, kExportMse, round == Round::kLimit ? 0u : 0xFFFFFFu);
+  d.access(true, kExportDwell, 1);
+  d.access(true, kSchedTrain, round == Round::kLimit ? 0x00010005u : round == Round::kCursor ? 0u : 5u);
+  uint32_t guard = 0x0202u;
+  if (round == Round::kLimit) guard = 0x0100u;
+  if (round == Round::kB1Late) guard = 0x01000204u;
+  if (round == Round::kCursor) guard = 0x0206u;
+  d.access(true, kGuardCtrl, guard);
+  d.access(true, kIrqEnable, kIrqRestart);
+  if (round == Round::kNeither) coef_write(d, 0x400u * 2 + 0x1C6u, 777u << 8);
+  const uint32_t preset = round == Round::kCursor ? 0u : kPresetEnable;
+  const uint32_t adapt  = kSchedEnable | kFfeEnable | kDfeEnable;
+  d.access(true, kAdaptCtrl, adapt | preset);
+  if (round == Round::kB1Late) {
+    d.access(true, kCoefAddr, 0x400u * 2 + 0x341u);
+    d.access(true, kCoefWdata, 0x223456u);
+  }
+  d.idle_until(d.cycle() + 4);
+
+  start = d.cycle();
+  d.set_mode(2);
+  const int64_t span = round == Round::kLimit ? 560 : 80;
+  while (d.cycle() < start + span) {
+    if (round == Round::kNeither && d.cycle() == start + 6) {
+      d.access(true, kAdaptCtrl, adapt);
+    } else if (round == Round::kB1Late && d.cycle() == start + 11) {
+      d.access(true, kCommit, 1);
+    } else {
+      d.step(nullptr);
+    }
+  }
+  outs.resize(size_t(span));
+
+  auto first_high = [&](auto field) -> int64_t {
+    for (size_t i = 0; i < outs.size(); ++i) {
+      if (field(outs[i])) return int64_t(i);
+    }
+    return -1;
+  };
+  const int64_t irq  = first_high([](const PortsOut& o) { return o.irq; });
+  const int64_t full = first_high([](const PortsOut& o) { return o.full_retrain; });
+  const int64_t ex   = first_high([](const PortsOut& o) { return o.ex_valid; });
+
+  int64_t want_irq = -1, want_full = -1, want_ex = -1;
+  uint32_t want_fail = 0, want_restart = 0, want_full_cnt = 0, want_phase = 5;
+  switch (round) {
+    case Round::kGuard:  want_irq = 21;  want_full = 48;  want_fail = 3; want_restart = 2; want_full_cnt = 1; break;
+    case Round::kLimit:  want_irq = 271; want_full = 534; want_restart = 1; want_full_cnt = 1; break;
+    case Round::kCursor: want_ex = 15; break;
+    case Round::kNeither:
+    case Round::kB1Late: want_ex = 20; break;
+  }
+  if (irq != want_irq || full != want_full || ex != want_ex) {
+    std::printf("FAIL %s: irq_o from S + %lld, full_retrain_o from S + %lld, ex_valid_o from S + %lld; "
+                "expected %lld, %lld, %lld\n", name, static_cast<long long>(irq), static_cast<long long>(full),
+                static_cast<long long>(ex), static_cast<long long>(want_irq), static_cast<long long>(want_full),
+                static_cast<long long>(want_ex));
+    ++failures;
+  }
+  expect_reg(name, d.access(false, kGuardFailCnt, 0), want_fail);
+  expect_reg(name, d.access(false, kRestartCnt, 0), want_restart);
+  expect_reg(name, d.access(false, kFullCnt, 0), want_full_cnt);
+  expect_reg(name, d.access(false, kSuperStatus, 0) & 0x1F07u, want_phase | (11u << 8));
+  const uint32_t irq_bits = d.access(false, kIrqStatus, 0) & (kIrqRestart | kIrqFull);
+  expect_reg(name, irq_bits, (want_restart ? kIrqRestart : 0u) | (want_full_cnt ? kIrqFull : 0u));
+
+  // the start of the last attempt: presets, or the cursor-only start
+  uint32_t tap5 = 3000u << 8;
+  uint32_t tap6 = 2000u << 8;
+  if (round == Round::kCursor) {
+    tap5 = 0;
+    tap6 = 0x4000u << 8;
+  } else if (round == Round::kNeither) {
+    tap5 = 0;
+    tap6 = 777u << 8;
+  }
+  expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C5u), tap5);
+  expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C6u), tap6);
+  if (round != Round::kCursor && round != Round::kNeither) {
+    expect_reg(name, coef_read(d, 0x400u * 2 + 0x301u), 0x123456u);
+  }
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1001,7 +1431,8 @@ int main() {
   check_cancellers();
   check_ffe();
   check_dfe();
-  check_ffe_data();
+  check_ffe_data(0);
+  check_ffe_data(1u << 5);
   check_secded();
   check_recovery_registers();
   check_recovery_failure();
@@ -1011,6 +1442,16 @@ int main() {
   check_recent_rollback(false);
   check_recent_rollback(true);
   check_rate_change_retrain();
+  check_training_registers();
+  check_ffe_preconditioned();
+  check_ffe_precondition_rounding();
+  check_gain_measure();
+  check_main_tap();
+  check_schedule(Round::kGuard);
+  check_schedule(Round::kLimit);
+  check_schedule(Round::kCursor);
+  check_schedule(Round::kNeither);
+  check_schedule(Round::kB1Late);
   std::printf("model self-check: %s (%d mismatches)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

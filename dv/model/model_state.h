@@ -94,14 +94,23 @@ constexpr int kAgeSlicer     = 16;
 constexpr int kAgeDfeWrite   = 18;
 constexpr int kAgeAdjRead    = 21;
 constexpr int kAgeTimRead    = 22;
+constexpr int kAgeGainWord   = 18;   // gain_o loads at the end
 constexpr int kAgeTimWrite   = 23;
+constexpr int kAgePcRead     = 23;
 constexpr int kAgeTimReport  = 24;
 constexpr int kAgeAdjReport  = 25;
-constexpr int kAgeLast       = 25;
+constexpr int kAgeFfeWrite   = 27;
+constexpr int kAgeLast       = 27;
 
 // adaptation windows and histories
 constexpr int kFfeCursor     = 6;
 constexpr int kDfeTaps       = 48;
+constexpr int kGainBlock     = 1024;  // symbols of one gain measure
+constexpr int kMainTapDelay  = 2;     // main_tap_o shows the taps of two cycles before
+
+// main_tap_o is 0 in the first cycle out of reset and then shows the zero taps
+constexpr uint32_t kMainTapReset  = 0x3;
+constexpr uint32_t kTrainTimerMax = (1u << 24) - 1;
 constexpr int kRecSlots      = 64;   // power of two, above the deepest window
 constexpr int kCancSlots     = 8;    // error vectors waiting for the cancellers
 
@@ -156,6 +165,12 @@ constexpr uint32_t kRegRecRetrain   = 0x0AC;
 constexpr uint32_t kRegRecLimit     = 0x0B0;
 constexpr uint32_t kRegRecCntFirst  = 0x0B4;   // ECC_CORR_CNT
 constexpr uint32_t kRegRecCntLast   = 0x0D4;   // ACK_IGNORED_CNT
+constexpr uint32_t kRegSchedTrain   = 0x0D8;
+constexpr uint32_t kRegGuardGain    = 0x0DC;
+constexpr uint32_t kRegGuardCtrl    = 0x0E0;
+constexpr uint32_t kRegGuardFailCnt = 0x0E4;
+constexpr uint32_t kRegRestartCnt   = 0x0E8;
+constexpr uint32_t kRegLast         = kRegRestartCnt;
 constexpr uint32_t kRegPairBase     = 0x100;
 constexpr uint32_t kRegPairStride   = 0x040;
 constexpr uint32_t kRegPairMseRef   = 0x034;
@@ -167,13 +182,13 @@ constexpr uint32_t kAgcTargetReset  = 0x00000640u;
 constexpr uint32_t kImpCfgReset     = 0x00400000u;
 constexpr uint32_t kTimLimitReset   = 0x00000002u;
 constexpr uint32_t kMseTargetReset  = 0x00000D9Au;
-constexpr uint32_t kCancStepReset   = 0x000A0A07u;
-constexpr uint32_t kFfeStepReset    = 0x00060B08u;
-constexpr uint32_t kSchedHoldReset  = 0x08000040u;
-constexpr uint32_t kSchedSetReset   = 0x04000400u;
+constexpr uint32_t kCancStepReset   = 0x000D0C06u;
+constexpr uint32_t kFfeStepReset    = 0x00050B08u;
+constexpr uint32_t kSchedHoldReset  = 0x10000040u;
+constexpr uint32_t kSchedSetReset   = 0x01000100u;
 constexpr uint32_t kFfeInitReset    = 0x00004000u;
-constexpr uint32_t kExportMseReset  = 0x00000400u;
-constexpr uint32_t kExportDwlReset  = 0x00000100u;
+constexpr uint32_t kExportMseReset  = 0x00000C00u;
+constexpr uint32_t kExportDwlReset  = 0x00004000u;
 constexpr uint32_t kRecCeilReset    = 0x000011ECu;
 constexpr uint32_t kRecDivReset     = 0x20000100u;
 constexpr uint32_t kRecSatReset     = 0x00400400u;
@@ -181,6 +196,9 @@ constexpr uint32_t kRecSnapReset    = 0x10000400u;
 constexpr uint32_t kRecVerifyReset  = 0x40000800u;
 constexpr uint32_t kRecRetrainReset = 0x40001000u;
 constexpr uint32_t kRecLimitReset   = 0x00802000u;
+constexpr uint32_t kSchedTrainReset = 0x00002000u;
+constexpr uint32_t kGuardGainReset  = 0x05A00360u;
+constexpr uint32_t kGuardCtrlReset  = 0x08000307u;
 constexpr uint32_t kMseCeilMax      = 4588;
 
 // implemented bits of the writable registers
@@ -192,8 +210,10 @@ constexpr uint32_t kMaskImpCfg      = 0xFFFF03FFu;
 constexpr uint32_t kMaskTimLimit    = 0x00000007u;
 constexpr uint32_t kMaskMseTarget   = 0x00FFFFFFu;
 constexpr uint32_t kMaskCoefAddr    = 0x80001FFFu;
-constexpr uint32_t kMaskIrq         = 0x0003FFFFu;
-constexpr uint32_t kMaskAdaptCtrl   = 0x0000030Fu;
+constexpr uint32_t kMaskIrq         = 0x0007FFFFu;
+constexpr uint32_t kMaskAdaptCtrl   = 0x0000033Fu;
+constexpr uint32_t kMaskGuardGain   = 0x0FFF0FFFu;
+constexpr uint32_t kMaskGuardCtrl   = 0x3FFF0F07u;
 constexpr uint32_t kMaskStepFields  = 0x001F1F1Fu;
 constexpr uint32_t kMaskFfeInit     = 0x000FFFFFu;
 constexpr uint32_t kMaskCkptInject  = 0x07FF3FFFu;
@@ -219,6 +239,7 @@ constexpr uint32_t kIrqRollback     = 1u << 14;
 constexpr uint32_t kIrqFastRetrain  = 1u << 15;
 constexpr uint32_t kIrqFullRetrain  = 1u << 16;
 constexpr uint32_t kIrqAckIgnored   = 1u << 17;
+constexpr uint32_t kIrqRestart      = 1u << 18;
 
 // per-pair counters, in register order
 enum PairCounter {
@@ -247,6 +268,8 @@ struct Events {
   bool    export_done;
   bool    export_abort;
   bool    export_limit;
+  bool    guard_fail;
+  bool    restart;
 };
 
 struct TxEvents {
@@ -299,6 +322,7 @@ struct RxVector {
   int64_t seq;                          // vectors since the last reset or flush
   int     hist_ref;                     // history position at the replica read
   int32_t yr[kPairs][kMaxLanes];
+  bool    ffe_pc;                       // training control read for the FFE update
   int32_t dfe_filt[kPairs][kDfeTaps];
   bool    ef_valid;
   bool    ef_flagged[kPairs];
@@ -363,7 +387,7 @@ struct DataAdapt {
 // ============================================================================
 
 enum Phase {
-  kPhaseOff = 0, kPhaseHold, kPhaseQset, kPhaseQcan, kPhaseTset, kPhaseTadp, kPhaseDtrk
+  kPhaseOff = 0, kPhaseHold, kPhaseQset, kPhaseQcan, kPhaseTset, kPhaseTadp, kPhaseDtrk, kPhaseTdfe
 };
 
 constexpr int kExportWords = kPairs * 48;
@@ -385,6 +409,10 @@ struct Adapt {
   bool dfe_upd;
   int  dfe_shift;
   bool dfe_init;
+
+  // training controls: the initialization loads the presets, preconditioned FFE update
+  bool preset;
+  bool ffe_pc;
 };
 
 // register fields behind the controls, as they stood in the previous cycle
@@ -411,6 +439,12 @@ struct Super {
   bool     dfe_init_q;
   bool     trigger;         // trigger holds in this strobe cycle
   bool     starting;        // export starts in this cycle
+  bool     guard_fail;      // the trigger holds in this strobe, but the guard rejects the set
+  bool     guard_ok;        // guard rules registered in the previous cycle
+  bool     guard_next;
+  uint32_t train_timer;     // U
+  uint32_t restarts;        // Rc
+  bool     stop;            // no trigger, guard or limit until the next OFF or HOLD
 
   // export engine
   bool     ex_valid;
@@ -428,6 +462,18 @@ struct Super {
   bool     done_event;
   bool     abort_event;
   bool     limit_event;
+  bool     guard_event;
+  bool     restart_event;
+};
+
+// export guard measures of one pair, as the supervisor sees them
+struct Guard {
+  int64_t  gain_acc;
+  int      gain_count;      // symbols in the current block
+  int32_t  gain;            // gain_o
+  int32_t  b1_preset;       // b1_preset_o
+  int32_t  b1_next;         // preset b[1] for the next cycle
+  uint32_t main_line;       // main-tap bits of the last cycles, newest in bit 0
 };
 
 // ============================================================================
@@ -558,6 +604,11 @@ struct Model::State {
   // decision-feedback taps Bd[k] at index k - 1
   int32_t dfe_word[kPairs][48];
 
+  // preset registers, stored formats, DFE tap k at index k - 1
+  int32_t ffe_preset[kPairs][kFfeTaps];
+  int32_t dfe_preset[kPairs][48];
+  Guard   guard[kPairs];
+
   // adaptation histories
   DataAdapt adapt_path;
 
@@ -601,6 +652,11 @@ struct Model::State {
   uint32_t export_mse;
   uint32_t export_dwell;
   uint16_t export_limit_cnt;
+  uint32_t sched_train;
+  uint32_t guard_gain;
+  uint32_t guard_ctrl;
+  uint16_t guard_fail_cnt;
+  uint16_t restart_cnt;
   uint32_t coef_addr;
   uint32_t coef_wdata;
   uint32_t coef_rdata;
@@ -710,6 +766,9 @@ struct Model::State {
   void stage_ffe_update(const RxVector& v);
   void canceller_updates();
   void equalizer_init();
+  void guard_gain_update(const RxVector& v);
+  void guard_measures_end();
+  bool guard_pass() const;
   VecRecord&       record(int64_t seq) { return adapt_path.rec[seq & (kRecSlots - 1)]; }
   const VecRecord& record(int64_t seq) const { return adapt_path.rec[seq & (kRecSlots - 1)]; }
   bool window_flagged(int pair, int64_t last, int count) const;
@@ -745,6 +804,20 @@ struct Model::State {
   int32_t  ffe_init_value() const { return int32_t(wrap_s(ffe_init, 20)); }
   bool     sched_en() const { return (adapt_ctrl >> 8) & 1u; }
   bool     rec_en() const { return (adapt_ctrl >> 9) & 1u; }
+  bool     preset_en() const { return (adapt_ctrl >> 4) & 1u; }
+  uint32_t ffe_hold() const { return sched_train & 0xFFFF; }
+  uint32_t train_limit() const { return sched_train >> 16; }
+  int      gain_min() const { return int(guard_gain & 0xFFF); }
+  int      gain_max() const { return int((guard_gain >> 16) & 0xFFF); }
+  bool     gain_rule() const { return guard_ctrl & 1u; }
+  bool     main_rule() const { return (guard_ctrl >> 1) & 1u; }
+  bool     b1_rule() const { return (guard_ctrl >> 2) & 1u; }
+  uint32_t restart_limit() const { return (guard_ctrl >> 8) & 0xF; }
+  int      b1_window() const { return int((guard_ctrl >> 16) & 0x3FFF); }
+  bool     train_retry();
+  void     tset_entry();
+  void     tadp_entry();
+  void     train_clear();
   bool     echo_adapt_en() const { return adapt_ctrl & 1u; }
   bool     next_adapt_en() const { return (adapt_ctrl >> 1) & 1u; }
   bool     ffe_adapt_en() const { return (adapt_ctrl >> 2) & 1u; }

@@ -30,6 +30,11 @@ void Model::State::super_reset() {
   export_mse       = kExportMseReset;
   export_dwell     = kExportDwlReset;
   export_limit_cnt = 0;
+  sched_train      = kSchedTrainReset;
+  guard_gain       = kGuardGainReset;
+  guard_ctrl       = kGuardCtrlReset;
+  guard_fail_cnt   = 0;
+  restart_cnt      = 0;
 
   std::memset(&super, 0, sizeof(super));
   super.phase    = kPhaseOff;
@@ -75,9 +80,17 @@ Adapt Model::State::super_controls() const {
     const int phase = super.phase;
     a.agc_hold = !(phase == kPhaseQset || phase == kPhaseTset);
     a.dc_hold  = phase == kPhaseOff || phase == kPhaseHold;
-    a.blw_hold = !(phase == kPhaseTadp || phase == kPhaseDtrk);
-    a.tim_hold = a.blw_hold || (phase == kPhaseTadp && super.anneal < ffe_last);
+    a.blw_hold = !(phase == kPhaseTdfe || phase == kPhaseTadp || phase == kPhaseDtrk);
+    a.tim_hold = a.blw_hold;
+    if (!((r.adapt_ctrl >> 4) & 1u)) {
+      a.tim_hold = a.tim_hold || phase == kPhaseTdfe || (phase == kPhaseTadp && super.anneal < ffe_last);
+    }
     switch (phase) {
+      case kPhaseTdfe:
+        canc  = true;
+        cstep = canc_t;
+        dfe   = true;
+        break;
       case kPhaseQcan:
         canc         = true;
         cstep        = canc_q;
@@ -130,6 +143,8 @@ Adapt Model::State::super_controls() const {
   a.dfe_upd    = dfe && dfe_on && !super.dfe_drop;
   a.dfe_shift  = dfe_step;
   a.dfe_init   = super.dfe_init_q;
+  a.preset     = (r.adapt_ctrl >> 4) & 1u;
+  a.ffe_pc     = (r.adapt_ctrl >> 5) & 1u;
 
   // recovery overrides on top of the schedule
   if (recov.state == kRecRollback) {
@@ -155,7 +170,66 @@ Adapt Model::State::super_controls() const {
 // Conditions of the dwell counter other than the MSE comparison
 bool Model::State::export_condition() const {
   return super.phase == kPhaseTadp && sched_en() && dfe_adapt_en() && super.anneal == ffe_floor() &&
-         !super.exported && !super.starting && !super.ex_valid;
+         !super.exported && !super.starting && !super.ex_valid && !super.stop;
+}
+
+// Every enabled rule on every pair, from the measures, taps and fields as
+// they stand now; the result is registered for the next cycle.
+bool Model::State::guard_pass() const {
+  for (int p = 0; p < kPairs; ++p) {
+    const Guard& g = guard[p];
+    if (gain_rule() && (g.gain < gain_min() || g.gain > gain_max())) return false;
+    if (main_rule() && !((g.main_line >> kMainTapDelay) & 1u)) return false;
+    if (b1_rule() && preset_en()) {
+      const int64_t diff = floor_shift(dfe_word[p][0], 8) - g.b1_preset;
+      if ((diff < 0 ? -diff : diff) > b1_window()) return false;
+    }
+  }
+  return true;
+}
+
+// A due retry restarts from TSET while Rc is below RESTART_LIMIT and stops
+// the schedule otherwise. Returns true for a restart.
+bool Model::State::train_retry() {
+  Super& s = super;
+  if (s.restarts < restart_limit()) {
+    ++s.restarts;
+    s.restart_event = true;
+    tset_entry();
+    return true;
+  }
+  s.stop           = true;
+  full_retrain_set = true;
+  recov.evt_next  |= kRecEvtFullRetrain;
+  return false;
+}
+
+// TSET from HOLD or a restart; the cursor-only start is given here
+void Model::State::tset_entry() {
+  Super& s = super;
+  s.phase       = kPhaseTset;
+  s.timer       = 0;
+  s.train_timer = 0;
+  if (sched_en() && !preset_en()) {
+    s.ffe_init_q = ffe_adapt_en();
+    s.dfe_init_q = dfe_adapt_en();
+  }
+}
+
+void Model::State::tadp_entry() {
+  Super& s = super;
+  s.phase    = kPhaseTadp;
+  s.timer    = 0;
+  s.anneal   = ffe_start();
+  s.exported = false;
+  s.dwell    = 0;
+}
+
+// Phase OFF or HOLD ends the training attempt
+void Model::State::train_clear() {
+  super.train_timer = 0;
+  super.restarts    = 0;
+  super.stop        = false;
 }
 
 void Model::State::export_sample(int index) {
@@ -194,9 +268,17 @@ void Model::State::super_begin(const PortsIn& in) {
   events.export_done  = s.done_event;
   events.export_abort = s.abort_event;
   events.export_limit = s.limit_event;
-  s.done_event  = false;
-  s.abort_event = false;
-  s.limit_event = false;
+  events.guard_fail   = s.guard_event;
+  events.restart      = s.restart_event;
+  s.done_event    = false;
+  s.abort_event   = false;
+  s.limit_event   = false;
+  s.guard_event   = false;
+  s.restart_event = false;
+
+  // guard rules of the previous cycle
+  s.guard_ok   = s.guard_next;
+  s.guard_next = guard_pass();
 
   // dwell counter and trigger on the MSE registers as they stand now
   const bool strobe = strobe_now();
@@ -205,8 +287,10 @@ void Model::State::super_begin(const PortsIn& in) {
     if ((mse_acc[p] >> 8) >= (export_mse & 0xFFFFFF)) below = false;
   }
   const bool counting = strobe && export_condition() && (in.mode & 3) == kModeTrain;
-  s.trigger = counting && below && s.dwell + 1 >= (export_dwell & 0xFFFF);
-  if (strobe) s.dwell = (counting && below && !s.trigger) ? s.dwell + 1 : 0;
+  const bool holds    = counting && below && s.dwell + 1 >= (export_dwell & 0xFFFF);
+  s.trigger    = holds && s.guard_ok;
+  s.guard_fail = holds && !s.guard_ok;
+  if (strobe) s.dwell = (counting && below && !holds) ? s.dwell + 1 : 0;
 
   s.adapt    = super_controls();
   s.ctl_prev = ctl_regs();
@@ -225,6 +309,8 @@ void Model::State::super_begin(const PortsIn& in) {
 
 void Model::State::super_end(const PortsIn& in, bool strobe) {
   Super& s = super;
+  const bool ex_running     = s.ex_valid;
+  const bool started_before = s.exported;
   s.ffe_shift_prev = s.adapt.ffe_shift;
   const int  sampled   = in.mode & 3;
   const bool off_train = strobe && sampled != kModeTrain;
@@ -282,6 +368,7 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
     s.phase = mode == kModeOff ? kPhaseOff : kPhaseHold;
     s.timer = 0;
     s.dwell = 0;
+    train_clear();
     return;
   }
   if (!strobe) return;
@@ -290,14 +377,26 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
     s.phase = sampled == kModeOff ? kPhaseOff : kPhaseHold;
     s.timer = 0;
     s.dwell = 0;
+    train_clear();
     return;
   }
+
+  // retry by the guard or TRAIN_LIMIT, judged on the export state of this cycle
+  const bool training = s.phase == kPhaseTdfe || s.phase == kPhaseTadp;
+  if (training && sched_en() && !s.stop) {
+    if (s.guard_fail) s.guard_event = true;
+    const bool limit_due = train_limit() != 0 && s.train_timer + 1 >= train_limit() * 256u && !ex_running &&
+                           !s.trigger && (s.phase == kPhaseTdfe || !started_before);
+    if ((s.guard_fail || limit_due) && train_retry()) return;
+  }
+  if (training && s.train_timer < kTrainTimerMax) ++s.train_timer;
 
   uint32_t limit = 0;
   switch (s.phase) {
     case kPhaseHold: limit = sched_hold & 0xFFFF; break;
     case kPhaseQset: limit = sched_settle & 0xFFFF; break;
     case kPhaseTset: limit = sched_settle >> 16; break;
+    case kPhaseTdfe: limit = ffe_hold(); break;
     case kPhaseTadp: limit = sched_hold >> 16; break;
     default: return;
   }
@@ -324,11 +423,7 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
       if (sampled == kModeQuiet) {
         s.phase = kPhaseQset;
       } else if (sampled == kModeTrain) {
-        s.phase = kPhaseTset;
-        if (sched_en()) {
-          s.ffe_init_q = ffe_adapt_en();
-          s.dfe_init_q = dfe_adapt_en();
-        }
+        tset_entry();
       } else {
         s.phase = kPhaseDtrk;
       }
@@ -336,11 +431,20 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
     case kPhaseQset:
       s.phase = kPhaseQcan;
       break;
+    case kPhaseTset:
+      // the preset start is given at the end of TSET
+      if (sched_en() && preset_en()) {
+        s.ffe_init_q = ffe_adapt_en();
+        s.dfe_init_q = dfe_adapt_en();
+      }
+      if (ffe_hold() != 0) {
+        s.phase = kPhaseTdfe;
+      } else {
+        tadp_entry();
+      }
+      break;
     default:
-      s.phase    = kPhaseTadp;
-      s.anneal   = ffe_start();
-      s.exported = false;
-      s.dwell    = 0;
+      tadp_entry();
       break;
   }
 }
