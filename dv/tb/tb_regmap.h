@@ -62,6 +62,40 @@ constexpr uint16_t kFullRetrainCnt = 0x0D0;
 constexpr uint16_t kAckIgnoredCnt  = 0x0D4;
 
 // ============================================================================
+// Training start, export guard and restarts
+// ============================================================================
+
+constexpr uint16_t kSchedTrain   = 0x0D8;
+constexpr uint16_t kGuardGain    = 0x0DC;
+constexpr uint16_t kGuardCtrl    = 0x0E0;
+constexpr uint16_t kGuardFailCnt = 0x0E4;
+constexpr uint16_t kRestartCnt   = 0x0E8;
+
+constexpr uint32_t kSchedTrainReset = 0x00002000;
+constexpr uint32_t kGuardGainReset  = 0x05A00360;
+constexpr uint32_t kGuardCtrlReset  = 0x08000307;
+
+// SCHED_TRAIN: FFE_HOLD in strobes, TRAIN_LIMIT in units of 256 strobes
+constexpr uint32_t sched_train(uint32_t ffe_hold, uint32_t train_limit) {
+  return (ffe_hold & 0xFFFFu) | ((train_limit & 0xFFFFu) << 16);
+}
+
+// GUARD_GAIN: GAIN_MIN and GAIN_MAX in 1/128 level
+constexpr uint32_t guard_gain(uint32_t gain_min, uint32_t gain_max) {
+  return (gain_min & 0xFFFu) | ((gain_max & 0xFFFu) << 16);
+}
+
+// GUARD_CTRL fields
+constexpr uint32_t kGuardGainEn = 1u << 0;
+constexpr uint32_t kGuardMainEn = 1u << 1;
+constexpr uint32_t kGuardB1En   = 1u << 2;
+constexpr uint32_t guard_ctrl(uint32_t enables, uint32_t restart_limit, uint32_t b1_window) {
+  return (enables & 7u) | ((restart_limit & 0xFu) << 8) | ((b1_window & 0x3FFFu) << 16);
+}
+constexpr uint32_t restart_limit(uint32_t guard_ctrl) { return (guard_ctrl >> 8) & 0xFu; }
+constexpr uint32_t b1_window(uint32_t guard_ctrl) { return (guard_ctrl >> 16) & 0x3FFFu; }
+
+// ============================================================================
 // Pair registers
 // ============================================================================
 
@@ -110,10 +144,16 @@ constexpr uint32_t kIrqRollback       = 1u << 14;
 constexpr uint32_t kIrqFastRetrain    = 1u << 15;
 constexpr uint32_t kIrqFullRetrain    = 1u << 16;
 constexpr uint32_t kIrqAckIgnored     = 1u << 17;
-constexpr uint32_t kIrqAll            = 0x3FFFF;
+constexpr uint32_t kIrqRestart        = 1u << 18;
+constexpr uint32_t kIrqAll            = 0x7FFFF;
 
-// ADAPT_CTRL recovery enable
-constexpr uint32_t kRecEn = 1u << 9;
+// ADAPT_CTRL training start and recovery enables
+constexpr uint32_t kPresetEn = 1u << 4;
+constexpr uint32_t kFfePc    = 1u << 5;
+constexpr uint32_t kRecEn    = 1u << 9;
+
+// SUPER_STATUS phase of the DFE-first stage
+constexpr int kPhaseTdfe = 7;
 
 // CKPT_STATUS fields
 enum BankState { kBankEmpty = 0, kBankPending = 1, kBankValid = 2 };
@@ -139,11 +179,14 @@ constexpr uint32_t kDivShiftMask = 0x70000;
 constexpr uint32_t echo_word(int p, int k)        { return 0x400u * p + k; }
 constexpr uint32_t next_word(int p, int j, int k) { return 0x400u * p + 0x100 + 0x40 * j + k; }
 constexpr uint32_t ffe_word(int p, int k)         { return 0x400u * p + 0x1C0 + k; }
+constexpr uint32_t ffe_preset_word(int p, int k)  { return 0x400u * p + 0x1E0 + k; }
 constexpr uint32_t thp_word(int p, int k)         { return 0x400u * p + 0x200 + k; }
 constexpr uint32_t agc_word(int p)                { return 0x400u * p + 0x240; }
 constexpr uint32_t dc_word(int p)                 { return 0x400u * p + 0x241; }
 constexpr uint32_t blw_word(int p)                { return 0x400u * p + 0x242; }
 constexpr uint32_t offset_word(int p)             { return 0x400u * p + 0x250; }
+constexpr uint32_t dfe_tap_word(int p, int k)     { return 0x400u * p + 0x300 + k; }
+constexpr uint32_t dfe_preset_word(int p, int k)  { return 0x400u * p + 0x340 + k; }
 constexpr uint32_t kPhaseWord = 0x1000;
 constexpr uint32_t kIntegWord = 0x1001;
 
