@@ -1397,6 +1397,57 @@ void check_schedule(Round round) {
   }
 }
 
+// ============================================================================
+// Timing loop in training, 10G: random samples in [-100, 100] with a cursor
+// of 3000 (preset or written), TIM_EN with KP, KI and KO shifts 0, HOLDOFF 4,
+// ANNEAL 1, T_SETTLE 8, FFE_HOLD 200, FFE_START 8. TDFE runs from S + 13 to
+// S + 212. With PRESET_EN set the loop runs in TDFE, and the first TRAIN
+// vector (S) updates at the end of S + 23, so phase_o can first move at
+// S + 24. With PRESET_EN clear it is held in TDFE and in TADP until A reaches
+// FFE_FLOOR 11 at the end of S + 215, so phase_o does not move before S + 217.
+// ============================================================================
+
+void check_timing_hold(bool preset) {
+  Driver d(0);
+  std::mt19937 rng(3);
+  std::vector<uint16_t> phase;
+  int64_t start = -1;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    for (int p = 0; p < dk::kPairs; ++p) {
+      for (int l = 0; l < dk::kMaxLanes; ++l) in.adc_data[p][l] = int16_t(int(rng() % 201) - 100);
+    }
+    if (start >= 0) phase.push_back(out.phase[0]);
+  };
+  for (int p = 0; p < dk::kPairs; ++p) {
+    coef_write(d, 0x400u * uint32_t(p) + (preset ? 0x1E6u : 0x1C6u), 3000u << 8);
+  }
+  d.access(true, 0x018, 0);
+  d.access(true, kCommit, 1);
+  d.access(true, 0x00C, 1u << 3);
+  d.access(true, kSchedHold, 0x00010004u);
+  d.access(true, kSchedSettle, 0x00080001u);
+  d.access(true, kSchedTrain, 200);
+  d.access(true, kAdaptCtrl, kSchedEnable | (preset ? kPresetEnable | kFfeEnable : 0u));
+  d.idle_until(d.cycle() + 4);
+
+  start = d.cycle();
+  d.set_mode(2);
+  d.idle_until(start + 320);
+  int64_t moved = -1;
+  for (size_t i = 1; i < phase.size(); ++i) {
+    if (phase[i] != phase[0]) {
+      moved = int64_t(i);
+      break;
+    }
+  }
+  const bool ok = preset ? (moved >= 24 && moved <= 120) : (moved >= 217 && moved <= 320);
+  if (!ok) {
+    std::printf("FAIL timing hold with PRESET_EN %d: phase_o first moved at S + %lld\n", int(preset),
+                static_cast<long long>(moved));
+    ++failures;
+  }
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1452,6 +1503,8 @@ int main() {
   check_schedule(Round::kCursor);
   check_schedule(Round::kNeither);
   check_schedule(Round::kB1Late);
+  check_timing_hold(true);
+  check_timing_hold(false);
   std::printf("model self-check: %s (%d mismatches)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
