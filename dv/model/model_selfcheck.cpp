@@ -1012,7 +1012,7 @@ void check_training_registers() {
       {kSchedSettle,  0x01000100u, 0},
       {kExportMse,    0x00000C00u, 0},
       {kExportDwell,  0x00004000u, 0},
-      {kSchedTrain,   0x00002000u, 0xFFFFFFFFu},
+      {kSchedTrain,   0x01002000u, 0xFFFFFFFFu},
       {kGuardGain,    0x05A00360u, 0x0FFF0FFFu},
       {kGuardCtrl,    0x08000307u, 0x3FFF0F07u},
       {kGuardFailCnt, 0x00000000u, 0},

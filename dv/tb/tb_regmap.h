@@ -71,7 +71,7 @@ constexpr uint16_t kGuardCtrl    = 0x0E0;
 constexpr uint16_t kGuardFailCnt = 0x0E4;
 constexpr uint16_t kRestartCnt   = 0x0E8;
 
-constexpr uint32_t kSchedTrainReset = 0x00002000;
+constexpr uint32_t kSchedTrainReset = 0x01002000;
 constexpr uint32_t kGuardGainReset  = 0x05A00360;
 constexpr uint32_t kGuardCtrlReset  = 0x08000307;
 
