@@ -1170,9 +1170,10 @@ void check_ffe_precondition_rounding() {
 // [-200, 200], unit AGC gain and no replica give C = 16 A, and the cursor
 // filter value 3000 gives Yu[n] = (48000 A[n - 6] + 2^12) >>> 13 and
 // s[n] = +1 when Yu[n] >= 0. Pair 0 misses vector 700, which with IMP_HOLD
-// 64 flags vectors 700 to 764. A block of 1024 unflagged symbols completed by
-// vector w shows from cycle w + 19. Blocks from vector 40 on only see the
-// written cursor, so blocks 2 and later are compared.
+// 64 flags vectors 700 to 764. Vectors 2000 to 2009 are QUIET, which empties
+// the block and clears the measure from cycle 2019. A block of 1024 unflagged
+// TRAIN symbols completed by vector w shows from cycle w + 19. Blocks from
+// vector 40 on only see the written cursor, so cycles from 1100 on are compared.
 // ============================================================================
 
 void check_gain_measure() {
@@ -1180,6 +1181,7 @@ void check_gain_measure() {
   std::mt19937 rng(5);
   std::vector<std::vector<int>> samples(dk::kPairs);
   const int64_t missing = 700;
+  const int64_t quiet   = 2000;
   const int64_t vectors = 3200;
   std::vector<std::vector<int>> seen(dk::kPairs);
   d.traffic = [&](PortsIn& in, const PortsOut&) {
@@ -1192,6 +1194,7 @@ void check_gain_measure() {
       }
     }
     if (d.cycle() == missing) in.adc_valid = 0xE;
+    if (d.cycle() >= quiet && d.cycle() < quiet + 10) in.mode = 1;
   };
   for (int p = 0; p < dk::kPairs; ++p) coef_write(d, 0x400u * uint32_t(p) + 0x1C6u, 3000u << 8);
   d.idle_until(vectors);
@@ -1202,6 +1205,12 @@ void check_gain_measure() {
     int     count = 0;
     for (int64_t w = 0; w < vectors; ++w) {
       if (w + 19 < vectors) want[size_t(w + 19)] = want[size_t(w + 18)];
+      if (w >= quiet && w < quiet + 10) {
+        sum   = 0;
+        count = 0;
+        if (w + 19 < vectors) want[size_t(w + 19)] = 0;
+        continue;
+      }
       if (p == 0 && w >= missing && w <= missing + 64) continue;
       for (int l = 0; l < 2; ++l) {
         const int64_t n  = 2 * w + l;
