@@ -1457,6 +1457,63 @@ void check_timing_hold(bool preset) {
   }
 }
 
+// ============================================================================
+// GAIN rule, 10G: ADC samples 4 (C = 64) and the written cursor filter value
+// 147456 give Yu = (147456 * 64 + 2^12) >>> 13 = 1152 on every symbol, so
+// gain_o is 1152 from the first complete block (vectors S to S + 511, shown
+// from S + 530). FFE_EN clear (no FFE start, no FFE update), DFE_EN and
+// PRESET_EN with zero presets and DFE_SHIFT 31, HOLDOFF 4, T_SETTLE 600,
+// FFE_HOLD 5: TADP at the end of S + 609 and the trigger at S + 610. Only the
+// GAIN rule, RESTART_LIMIT 0: a pass exports (ex_valid_o from S + 612), a
+// failure stops at once (full_retrain_o from S + 612, no restart).
+// ============================================================================
+
+void check_gain_rule(uint32_t limits, bool pass) {
+  Driver d(0);
+  std::vector<PortsOut> outs;
+  int64_t start = -1;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    in.ex_ready = true;
+    if (start >= 0) outs.push_back(out);
+  };
+  for (int p = 0; p < dk::kPairs; ++p) coef_write(d, 0x400u * uint32_t(p) + 0x1C6u, 147456u << 8);
+  d.access(true, kFfeStep, 0x001F0B0Bu);
+  d.access(true, kCommit, 1);
+  d.access(true, kSchedHold, 0x00010004u);
+  d.access(true, kSchedSettle, 0x02580001u);
+  d.access(true, kExportMse, 0xFFFFFFu);
+  d.access(true, kExportDwell, 1);
+  d.access(true, kSchedTrain, 5);
+  d.access(true, kGuardGain, limits);
+  d.access(true, kGuardCtrl, 0x1u);
+  d.access(true, kAdaptCtrl, kSchedEnable | kDfeEnable | kPresetEnable);
+  d.idle_until(d.cycle() + 4);
+
+  start = d.cycle();
+  d.set_mode(2);
+  d.idle_until(start + 700);
+  if (d.model().guard_gain(1) != 1152) {
+    std::printf("FAIL gain rule: gain_o %d, expected 1152\n", d.model().guard_gain(1));
+    ++failures;
+  }
+  int64_t ex = -1, full = -1;
+  for (size_t i = 0; i < outs.size(); ++i) {
+    if (ex < 0 && outs[i].ex_valid) ex = int64_t(i);
+    if (full < 0 && outs[i].full_retrain) full = int64_t(i);
+  }
+  const int64_t want_ex   = pass ? 612 : -1;
+  const int64_t want_full = pass ? -1 : 612;
+  if (ex != want_ex || full != want_full) {
+    std::printf("FAIL gain rule 0x%08x: ex_valid_o from S + %lld, full_retrain_o from S + %lld; expected %lld, %lld\n",
+                limits, static_cast<long long>(ex), static_cast<long long>(full), static_cast<long long>(want_ex),
+                static_cast<long long>(want_full));
+    ++failures;
+  }
+  expect_reg("gain rule GUARD_FAIL_CNT", d.access(false, kGuardFailCnt, 0), pass ? 0u : 1u);
+  expect_reg("gain rule RESTART_CNT", d.access(false, kRestartCnt, 0), 0u);
+  expect_reg("gain rule FULL_RETRAIN_CNT", d.access(false, kFullCnt, 0), pass ? 0u : 1u);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1514,6 +1571,10 @@ int main() {
   check_schedule(Round::kB1Late);
   check_timing_hold(true);
   check_timing_hold(false);
+  check_gain_rule(0x04800480u, true);
+  check_gain_rule(0x04800481u, false);
+  check_gain_rule(0x047F0000u, false);
+  check_gain_rule(0x0FFF0000u, true);
   std::printf("model self-check: %s (%d mismatches)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
