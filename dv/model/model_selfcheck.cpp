@@ -1292,16 +1292,22 @@ void check_main_tap() {
 // retry is due at S + 13 + 255 = S + 268 (restart, irq_o from S + 271) and
 // again at S + 532 (stop, full_retrain_o from S + 534).
 //
+// Preset race: as the guard case, but only pair 2 has tap 5 above tap 6, and
+// its tap 6 preset is rewritten to 4000 by a write landing at the end of
+// S + 13, the pulse cycle of the first preset start (COMMIT access complete
+// in S + 9). The first start keeps 2000 and fails at S + 18, the restart
+// loads 4000 at S + 27 and the guard passes at S + 32 (ex_valid_o from S + 34).
+//
 // Cursor case: PRESET_EN clear and FFE_HOLD 0, MAIN and B1 rules (B1 does not
 // apply without PRESET_EN, b[1] being 0 against the preset 0x1234). The strobe entering
 // TSET (S + 4) gives the cursor-only start, TSET goes to TADP at S + 12, the
 // guard passes at S + 13 and ex_valid_o is high from S + 15.
 // ============================================================================
 
-enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late };
+enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace };
 
 void check_schedule(Round round) {
-  const char* names[] = {"guard restart", "limit restart", "cursor start", "no start", "late preset"};
+  const char* names[] = {"guard restart", "limit restart", "cursor start", "no start", "late preset", "preset race"};
   const char* name = names[int(round)];
   Driver d(0);
   std::vector<PortsOut> outs;
@@ -1318,6 +1324,7 @@ void check_schedule(Round round) {
     coef_write(d, base + 0x1E5u, 3000u << 8);
     coef_write(d, base + 0x1E6u, 2000u << 8);
     coef_write(d, base + 0x341u, 0x123456u);
+    if (round == Round::kPresetRace && p != 2) coef_write(d, base + 0x1E6u, 4000u << 8);
   }
   d.access(true, kFfeStep, 0x001F0B0Bu);
   d.access(true, kCommit, 1);
@@ -1339,6 +1346,9 @@ void check_schedule(Round round) {
   if (round == Round::kB1Late) {
     d.access(true, kCoefAddr, 0x400u * 2 + 0x341u);
     d.access(true, kCoefWdata, 0x223456u);
+  } else if (round == Round::kPresetRace) {
+    d.access(true, kCoefAddr, 0x400u * 2 + 0x1E6u);
+    d.access(true, kCoefWdata, 4000u << 8);
   }
   d.idle_until(d.cycle() + 4);
 
@@ -1349,6 +1359,8 @@ void check_schedule(Round round) {
     if (round == Round::kNeither && d.cycle() == start + 6) {
       d.access(true, kAdaptCtrl, adapt);
     } else if (round == Round::kB1Late && d.cycle() == start + 11) {
+      d.access(true, kCommit, 1);
+    } else if (round == Round::kPresetRace && d.cycle() == start + 8) {
       d.access(true, kCommit, 1);
     } else {
       d.step(nullptr);
@@ -1374,6 +1386,7 @@ void check_schedule(Round round) {
     case Round::kCursor: want_ex = 15; break;
     case Round::kNeither:
     case Round::kB1Late: want_ex = 20; break;
+    case Round::kPresetRace: want_irq = 21; want_ex = 34; want_fail = 1; want_restart = 1; break;
   }
   if (irq != want_irq || full != want_full || ex != want_ex) {
     std::printf("FAIL %s: irq_o from S + %lld, full_retrain_o from S + %lld, ex_valid_o from S + %lld; "
@@ -1398,6 +1411,8 @@ void check_schedule(Round round) {
   } else if (round == Round::kNeither) {
     tap5 = 0;
     tap6 = 777u << 8;
+  } else if (round == Round::kPresetRace) {
+    tap6 = 4000u << 8;
   }
   expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C5u), tap5);
   expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C6u), tap6);
@@ -1569,6 +1584,7 @@ int main() {
   check_schedule(Round::kCursor);
   check_schedule(Round::kNeither);
   check_schedule(Round::kB1Late);
+  check_schedule(Round::kPresetRace);
   check_timing_hold(true);
   check_timing_hold(false);
   check_gain_rule(0x04800480u, true);
