@@ -1473,6 +1473,43 @@ void check_timing_hold(bool preset) {
 }
 
 // ============================================================================
+// First TADP update, 10G, ADC samples 4 (C = 64): FFE_START 8, FFE_FLOOR 11,
+// ANNEAL 4096 (A stays 8), HOLDOFF 4, T_SETTLE 40 and FFE_INIT 0, so either
+// start leaves every FFE tap 0. TRAIN is sampled first at S and TSET ends at
+// S + 44. Cursor start (PRESET_EN clear, FFE_HOLD 0): TADP from the end of
+// S + 44. Preset start (zero presets, FFE_HOLD 5): TDFE to the end of S + 49.
+// The first TADP update, of vector E - 26 (E the strobe entering TADP), is
+// written at the end of E + 1 with the shift of cycle E, FFE_START in TSET
+// and TDFE. Its vector reads all-zero taps, so err = -1152, g[k] = -147456
+// and every tap takes -rnd(g, 8) = 576 (72 with FFE_FLOOR).
+// ============================================================================
+
+void check_first_tadp_update(bool preset) {
+  const int64_t enter = preset ? 49 : 44;
+  for (int tap : {0, 6, 23}) {
+    for (int64_t after = 0; after <= 3; ++after) {
+      Driver d(0);
+      d.access(true, kFfeStep, 0x001F0B08u);
+      d.access(true, kCommit, 1);
+      d.access(true, 0x078, 0);
+      d.access(true, kSchedHold, 0x10000004u);
+      d.access(true, kSchedSettle, 0x00280001u);
+      d.access(true, kExportMse, 0);
+      d.access(true, kSchedTrain, preset ? 5u : 0u);
+      d.access(true, kAdaptCtrl, kSchedEnable | kFfeEnable | (preset ? kPresetEnable : 0u));
+      d.idle_until(d.cycle() + 4);
+      const int64_t start = d.cycle();
+      d.set_mode(2);
+      const int64_t sample = start + enter + 1 + after;
+      uint32_t value = 0;
+      read_word(d, 0x400u + 0x1C0u + uint32_t(tap), sample, value);
+      expect(preset ? "first TADP update after TDFE" : "first TADP update after TSET", tap, sample - start,
+             int32_t(value), 576 * after);
+    }
+  }
+}
+
+// ============================================================================
 // GAIN rule, 10G: ADC samples 4 (C = 64) and the written cursor filter value
 // 147456 give Yu = (147456 * 64 + 2^12) >>> 13 = 1152 on every symbol, so
 // gain_o is 1152 from the first complete block (vectors S to S + 511, shown
@@ -1587,6 +1624,8 @@ int main() {
   check_schedule(Round::kPresetRace);
   check_timing_hold(true);
   check_timing_hold(false);
+  check_first_tadp_update(false);
+  check_first_tadp_update(true);
   check_gain_rule(0x04800480u, true);
   check_gain_rule(0x04800481u, false);
   check_gain_rule(0x047F0000u, false);

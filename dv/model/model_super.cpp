@@ -86,9 +86,14 @@ Adapt Model::State::super_controls() const {
       a.tim_hold = a.tim_hold || phase == kPhaseTdfe || (phase == kPhaseTadp && super.anneal < ffe_last);
     }
     switch (phase) {
+      // the FFE reads its shift a cycle early, so TADP starts on FFE_START
+      case kPhaseTset:
+        fstep = ffe_first;
+        break;
       case kPhaseTdfe:
         canc  = true;
         cstep = canc_t;
+        fstep = ffe_first;
         dfe   = true;
         break;
       case kPhaseQcan:
