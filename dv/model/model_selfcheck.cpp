@@ -1301,14 +1301,21 @@ void check_main_tap() {
 // Cursor case: PRESET_EN clear and FFE_HOLD 0, MAIN and B1 rules (B1 does not
 // apply without PRESET_EN, b[1] being 0 against the preset 0x1234). The strobe entering
 // TSET (S + 4) gives the cursor-only start, TSET goes to TADP at S + 12, the
-// guard passes at S + 13 and ex_valid_o is high from S + 15.
+// guard passes at S + 13 and ex_valid_o is high from S + 15. With FFE_HOLD 5
+// the cursor-only start still skips TDFE and gives the same times.
+//
+// No start: PRESET_EN is set at the TSET entry and cleared by a write in
+// S + 6, so neither initialization is given, the written cursor 777 stays
+// and TSET goes straight to TADP at S + 12 (ex_valid_o from S + 15).
 // ============================================================================
 
-enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace };
+enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace, kCursorHold };
 
 void check_schedule(Round round) {
-  const char* names[] = {"guard restart", "limit restart", "cursor start", "no start", "late preset", "preset race"};
-  const char* name = names[int(round)];
+  const char* names[] = {"guard restart", "limit restart", "cursor start", "no start",
+                         "late preset",   "preset race",   "cursor start with FFE_HOLD"};
+  const char* name   = names[int(round)];
+  const bool  cursor = round == Round::kCursor || round == Round::kCursorHold;
   Driver d(0);
   std::vector<PortsOut> outs;
   int64_t start = -1;
@@ -1336,11 +1343,11 @@ void check_schedule(Round round) {
   uint32_t guard = 0x0202u;
   if (round == Round::kLimit) guard = 0x0100u;
   if (round == Round::kB1Late) guard = 0x01000204u;
-  if (round == Round::kCursor) guard = 0x0206u;
+  if (cursor) guard = 0x0206u;
   d.access(true, kGuardCtrl, guard);
   d.access(true, kIrqEnable, kIrqRestart);
   if (round == Round::kNeither) coef_write(d, 0x400u * 2 + 0x1C6u, 777u << 8);
-  const uint32_t preset = round == Round::kCursor ? 0u : kPresetEnable;
+  const uint32_t preset = cursor ? 0u : kPresetEnable;
   const uint32_t adapt  = kSchedEnable | kFfeEnable | kDfeEnable;
   d.access(true, kAdaptCtrl, adapt | preset);
   if (round == Round::kB1Late) {
@@ -1383,8 +1390,9 @@ void check_schedule(Round round) {
   switch (round) {
     case Round::kGuard:  want_irq = 21;  want_full = 48;  want_fail = 3; want_restart = 2; want_full_cnt = 1; break;
     case Round::kLimit:  want_irq = 271; want_full = 534; want_restart = 1; want_full_cnt = 1; break;
-    case Round::kCursor: want_ex = 15; break;
-    case Round::kNeither:
+    case Round::kCursor:
+    case Round::kCursorHold: want_ex = 15; break;
+    case Round::kNeither: want_ex = 15; break;
     case Round::kB1Late: want_ex = 20; break;
     case Round::kPresetRace: want_irq = 21; want_ex = 34; want_fail = 1; want_restart = 1; break;
   }
@@ -1405,7 +1413,7 @@ void check_schedule(Round round) {
   // the start of the last attempt: presets, or the cursor-only start
   uint32_t tap5 = 3000u << 8;
   uint32_t tap6 = 2000u << 8;
-  if (round == Round::kCursor) {
+  if (cursor) {
     tap5 = 0;
     tap6 = 0x4000u << 8;
   } else if (round == Round::kNeither) {
@@ -1416,7 +1424,7 @@ void check_schedule(Round round) {
   }
   expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C5u), tap5);
   expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C6u), tap6);
-  if (round != Round::kCursor && round != Round::kNeither) {
+  if (!cursor && round != Round::kNeither) {
     expect_reg(name, coef_read(d, 0x400u * 2 + 0x301u), 0x123456u);
   }
 }
@@ -1424,11 +1432,12 @@ void check_schedule(Round round) {
 // ============================================================================
 // Timing loop in training, 10G: random samples in [-100, 100] with a cursor
 // of 3000 (preset or written), TIM_EN with KP, KI and KO shifts 0, HOLDOFF 4,
-// ANNEAL 1, T_SETTLE 8, FFE_HOLD 200, FFE_START 8. TDFE runs from S + 13 to
-// S + 212. With PRESET_EN set the loop runs in TDFE, and the first TRAIN
+// T_SETTLE 8, FFE_HOLD 200, FFE_START 8. With PRESET_EN set and ANNEAL 1,
+// TDFE runs from S + 13 to S + 212 and the loop runs in it. The first TRAIN
 // vector (S) updates at the end of S + 23, so phase_o can first move at
-// S + 24. With PRESET_EN clear it is held in TDFE and in TADP until A reaches
-// FFE_FLOOR 11 at the end of S + 215, so phase_o does not move before S + 217.
+// S + 24. With PRESET_EN clear TSET goes straight to TADP at the end of
+// S + 12, and with ANNEAL 64 the loop is held until A reaches FFE_FLOOR 11 at
+// the end of S + 204, so phase_o does not move before S + 206.
 // ============================================================================
 
 void check_timing_hold(bool preset) {
@@ -1448,7 +1457,7 @@ void check_timing_hold(bool preset) {
   d.access(true, 0x018, 0);
   d.access(true, kCommit, 1);
   d.access(true, 0x00C, 1u << 3);
-  d.access(true, kSchedHold, 0x00010004u);
+  d.access(true, kSchedHold, preset ? 0x00010004u : 0x00400004u);
   d.access(true, kSchedSettle, 0x00080001u);
   d.access(true, kSchedTrain, 200);
   d.access(true, kAdaptCtrl, kSchedEnable | (preset ? kPresetEnable | kFfeEnable : 0u));
@@ -1464,7 +1473,7 @@ void check_timing_hold(bool preset) {
       break;
     }
   }
-  const bool ok = preset ? (moved >= 24 && moved <= 120) : (moved >= 217 && moved <= 320);
+  const bool ok = preset ? (moved >= 24 && moved <= 120) : (moved >= 206 && moved <= 320);
   if (!ok) {
     std::printf("FAIL timing hold with PRESET_EN %d: phase_o first moved at S + %lld\n", int(preset),
                 static_cast<long long>(moved));
@@ -1622,6 +1631,7 @@ int main() {
   check_schedule(Round::kNeither);
   check_schedule(Round::kB1Late);
   check_schedule(Round::kPresetRace);
+  check_schedule(Round::kCursorHold);
   check_timing_hold(true);
   check_timing_hold(false);
   check_first_tadp_update(false);

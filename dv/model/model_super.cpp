@@ -442,7 +442,7 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
         s.ffe_init_q = ffe_adapt_en();
         s.dfe_init_q = dfe_adapt_en();
       }
-      if (ffe_hold() != 0) {
+      if (ffe_hold() != 0 && preset_en()) {
         s.phase = kPhaseTdfe;
       } else {
         tadp_entry();
