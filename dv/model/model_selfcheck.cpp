@@ -1307,15 +1307,29 @@ void check_main_tap() {
 // No start: PRESET_EN is set at the TSET entry and cleared by a write in
 // S + 6, so neither initialization is given, the written cursor 777 stays
 // and TSET goes straight to TADP at S + 12 (ex_valid_o from S + 15).
+//
+// B1 cases: B1 rule alone, B1_WINDOW 0x100, RESTART_LIMIT 2, DFE preset
+// tap 1 0x123456 (b1_preset_o 0x1234). B1 armed: a bus write to DFE tap 1 of
+// pair 2 (0x223456) lands at the end of S + 15, after the preset start, so
+// the guard fails at S + 18, and the restart reloads the preset and passes
+// at S + 32 (ex_valid_o from S + 34). With PRESET_EN cleared by a write
+// complete in S + 13 the rule stays armed and fails the same way, and the
+// restart gives a cursor-only start, which disarms it: TADP at S + 26 and
+// ex_valid_o from S + 29. B1 without DFE start: DFE_EN is clear at the
+// preset start and set by a write complete in S + 13, so the rule is never
+// armed and the written b[1] of 0x2234 passes at S + 18.
 // ============================================================================
 
-enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace, kCursorHold };
+enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace, kCursorHold, kB1Armed, kB1PresetOff, kB1NoDfe };
 
 void check_schedule(Round round) {
   const char* names[] = {"guard restart", "limit restart", "cursor start", "no start",
-                         "late preset",   "preset race",   "cursor start with FFE_HOLD"};
+                         "late preset",   "preset race",   "cursor start with FFE_HOLD",
+                         "B1 armed",      "B1 armed with PRESET_EN cleared", "B1 without DFE start"};
   const char* name   = names[int(round)];
   const bool  cursor = round == Round::kCursor || round == Round::kCursorHold;
+  const bool  b1     = round == Round::kB1Late || round == Round::kB1Armed || round == Round::kB1PresetOff ||
+                  round == Round::kB1NoDfe;
   Driver d(0);
   std::vector<PortsOut> outs;
   int64_t start = -1;
@@ -1342,16 +1356,20 @@ void check_schedule(Round round) {
   d.access(true, kSchedTrain, round == Round::kLimit ? 0x00010005u : round == Round::kCursor ? 0u : 5u);
   uint32_t guard = 0x0202u;
   if (round == Round::kLimit) guard = 0x0100u;
-  if (round == Round::kB1Late) guard = 0x01000204u;
+  if (b1) guard = 0x01000204u;
   if (cursor) guard = 0x0206u;
   d.access(true, kGuardCtrl, guard);
   d.access(true, kIrqEnable, kIrqRestart);
   if (round == Round::kNeither) coef_write(d, 0x400u * 2 + 0x1C6u, 777u << 8);
   const uint32_t preset = cursor ? 0u : kPresetEnable;
   const uint32_t adapt  = kSchedEnable | kFfeEnable | kDfeEnable;
-  d.access(true, kAdaptCtrl, adapt | preset);
+  if (round == Round::kB1NoDfe) coef_write(d, 0x400u * 2 + 0x301u, 0x223456u);
+  d.access(true, kAdaptCtrl, round == Round::kB1NoDfe ? (adapt & ~kDfeEnable) | preset : adapt | preset);
   if (round == Round::kB1Late) {
     d.access(true, kCoefAddr, 0x400u * 2 + 0x341u);
+    d.access(true, kCoefWdata, 0x223456u);
+  } else if (round == Round::kB1Armed || round == Round::kB1PresetOff) {
+    d.access(true, kCoefAddr, 0x400u * 2 + 0x301u);
     d.access(true, kCoefWdata, 0x223456u);
   } else if (round == Round::kPresetRace) {
     d.access(true, kCoefAddr, 0x400u * 2 + 0x1E6u);
@@ -1369,6 +1387,12 @@ void check_schedule(Round round) {
       d.access(true, kCommit, 1);
     } else if (round == Round::kPresetRace && d.cycle() == start + 8) {
       d.access(true, kCommit, 1);
+    } else if ((round == Round::kB1Armed || round == Round::kB1PresetOff) && d.cycle() == start + 10) {
+      d.access(true, kCommit, 1);
+    } else if (round == Round::kB1PresetOff && d.cycle() == start + 12) {
+      d.access(true, kAdaptCtrl, adapt);
+    } else if (round == Round::kB1NoDfe && d.cycle() == start + 12) {
+      d.access(true, kAdaptCtrl, adapt | preset);
     } else {
       d.step(nullptr);
     }
@@ -1393,7 +1417,10 @@ void check_schedule(Round round) {
     case Round::kCursor:
     case Round::kCursorHold: want_ex = 15; break;
     case Round::kNeither: want_ex = 15; break;
-    case Round::kB1Late: want_ex = 20; break;
+    case Round::kB1Late:
+    case Round::kB1NoDfe: want_ex = 20; break;
+    case Round::kB1Armed: want_irq = 21; want_ex = 34; want_fail = 1; want_restart = 1; break;
+    case Round::kB1PresetOff: want_irq = 21; want_ex = 29; want_fail = 1; want_restart = 1; break;
     case Round::kPresetRace: want_irq = 21; want_ex = 34; want_fail = 1; want_restart = 1; break;
   }
   if (irq != want_irq || full != want_full || ex != want_ex) {
@@ -1413,7 +1440,7 @@ void check_schedule(Round round) {
   // the start of the last attempt: presets, or the cursor-only start
   uint32_t tap5 = 3000u << 8;
   uint32_t tap6 = 2000u << 8;
-  if (cursor) {
+  if (cursor || round == Round::kB1PresetOff) {
     tap5 = 0;
     tap6 = 0x4000u << 8;
   } else if (round == Round::kNeither) {
@@ -1424,9 +1451,10 @@ void check_schedule(Round round) {
   }
   expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C5u), tap5);
   expect_reg(name, coef_read(d, 0x400u * 2 + 0x1C6u), tap6);
-  if (!cursor && round != Round::kNeither) {
-    expect_reg(name, coef_read(d, 0x400u * 2 + 0x301u), 0x123456u);
-  }
+  uint32_t b1_tap = 0x123456u;
+  if (round == Round::kB1NoDfe) b1_tap = 0x223456u;
+  if (round == Round::kB1PresetOff) b1_tap = 0;
+  if (!cursor && round != Round::kNeither) expect_reg(name, coef_read(d, 0x400u * 2 + 0x301u), b1_tap);
 }
 
 // ============================================================================
@@ -1632,6 +1660,9 @@ int main() {
   check_schedule(Round::kB1Late);
   check_schedule(Round::kPresetRace);
   check_schedule(Round::kCursorHold);
+  check_schedule(Round::kB1Armed);
+  check_schedule(Round::kB1PresetOff);
+  check_schedule(Round::kB1NoDfe);
   check_timing_hold(true);
   check_timing_hold(false);
   check_first_tadp_update(false);

@@ -445,6 +445,7 @@ struct Super {
   uint32_t train_timer;     // U
   uint32_t restarts;        // Rc
   bool     stop;            // no trigger, guard or limit until the next OFF or HOLD
+  bool     b1_armed;        // a DFE preset start in this attempt
 
   // export engine
   bool     ex_valid;

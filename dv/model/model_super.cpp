@@ -185,7 +185,7 @@ bool Model::State::guard_pass() const {
     const Guard& g = guard[p];
     if (gain_rule() && (g.gain < gain_min() || g.gain > gain_max())) return false;
     if (main_rule() && !((g.main_line >> kMainTapDelay) & 1u)) return false;
-    if (b1_rule() && preset_en()) {
+    if (b1_rule() && super.b1_armed) {
       const int64_t diff = floor_shift(dfe_word[p][0], 8) - g.b1_preset;
       if ((diff < 0 ? -diff : diff) > b1_window()) return false;
     }
@@ -215,6 +215,7 @@ void Model::State::tset_entry() {
   s.phase       = kPhaseTset;
   s.timer       = 0;
   s.train_timer = 0;
+  s.b1_armed    = false;
   if (sched_en() && !preset_en()) {
     s.ffe_init_q = ffe_adapt_en();
     s.dfe_init_q = dfe_adapt_en();
@@ -235,6 +236,7 @@ void Model::State::train_clear() {
   super.train_timer = 0;
   super.restarts    = 0;
   super.stop        = false;
+  super.b1_armed    = false;
 }
 
 void Model::State::export_sample(int index) {
@@ -365,6 +367,9 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
     s.dfe_drop = true;
   }
   if (off_train) s.dfe_drop = false;
+
+  // a disarming phase change below wins over the pulse
+  if (s.adapt.dfe_init && s.adapt.preset) s.b1_armed = true;
 
   // schedule
   s.ffe_init_q = false;
