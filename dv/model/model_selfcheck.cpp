@@ -1547,6 +1547,49 @@ void check_first_tadp_update(bool preset) {
 }
 
 // ============================================================================
+// Training bound, 10G: EXPORT_MSE 0 (no trigger), TRAIN_LIMIT 1, RESTART_LIMIT
+// 3, HOLDOFF 4 and PRESET_EN set. TSET is entered from HOLD at e = S + 4, and
+// the stop falls on the strobe e + 4 * (T_SETTLE + 256), T_SETTLE 0 counted
+// as 1, whatever FFE_HOLD is. full_retrain_o rises at the end of the cycle
+// after it.
+// ============================================================================
+
+void check_training_bound(uint32_t settle, uint32_t hold) {
+  Driver d(0);
+  std::vector<PortsOut> outs;
+  int64_t start = -1;
+  d.traffic = [&](PortsIn&, const PortsOut& out) {
+    if (start >= 0) outs.push_back(out);
+  };
+  d.access(true, kSchedHold, 0x00010004u);
+  d.access(true, kSchedSettle, (settle << 16) | 1u);
+  d.access(true, kExportMse, 0);
+  d.access(true, kSchedTrain, 0x00010000u | hold);
+  d.access(true, kGuardCtrl, 0x0300u);
+  d.access(true, kAdaptCtrl, kSchedEnable | kFfeEnable | kDfeEnable | kPresetEnable);
+  d.idle_until(d.cycle() + 4);
+
+  start = d.cycle();
+  d.set_mode(2);
+  d.idle_until(start + 1200);
+  const int64_t stop = 4 + 4 * ((settle == 0 ? 1 : int64_t(settle)) + 256);
+  int64_t full = -1;
+  for (size_t i = 0; i < outs.size(); ++i) {
+    if (outs[i].full_retrain) {
+      full = int64_t(i);
+      break;
+    }
+  }
+  if (full != stop + 2) {
+    std::printf("FAIL training bound T_SETTLE %u FFE_HOLD %u: full_retrain_o from S + %lld, expected %lld\n", settle,
+                hold, static_cast<long long>(full), static_cast<long long>(stop + 2));
+    ++failures;
+  }
+  expect_reg("training bound RESTART_CNT", d.access(false, kRestartCnt, 0), 3u);
+  expect_reg("training bound FULL_RETRAIN_CNT", d.access(false, kFullCnt, 0), 1u);
+}
+
+// ============================================================================
 // GAIN rule, 10G: ADC samples 4 (C = 64) and the written cursor filter value
 // 147456 give Yu = (147456 * 64 + 2^12) >>> 13 = 1152 on every symbol, so
 // gain_o is 1152 from the first complete block (vectors S to S + 511, shown
@@ -1667,6 +1710,9 @@ int main() {
   check_timing_hold(false);
   check_first_tadp_update(false);
   check_first_tadp_update(true);
+  check_training_bound(0, 0);
+  check_training_bound(0, 100);
+  check_training_bound(8, 300);
   check_gain_rule(0x04800480u, true);
   check_gain_rule(0x04800481u, false);
   check_gain_rule(0x047F0000u, false);
