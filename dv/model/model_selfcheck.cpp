@@ -2,6 +2,7 @@
 // model_selfcheck.cpp : hand-computed LMS updates against the model
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <deque>
@@ -1458,6 +1459,106 @@ void check_schedule(Round round) {
 }
 
 // ============================================================================
+// Class change during an attempt, 10G, ADC samples 0 and DFE_SHIFT 31 (no tap
+// moves), HOLDOFF 4, T_SETTLE 8, FFE_HOLD 3000, MAIN and B1 rules,
+// RESTART_LIMIT 2. The first class has FFE tap 5 above tap 6 on every pair.
+// While its attempt runs in TDFE the host writes a second class (random FFE
+// taps below 1000 with a cursor of 4000, random DFE taps) into every preset
+// word. The running taps keep the first class, its guard fails at
+// T1 = S + 12 + 3000 + 1 and the restart loads the second class, which
+// passes at T2 = T1 + 8 + 3000 + 1 and is exported from T2 + 2 as its DFE
+// words >>> 8, tap 1 limited to +-16383.
+// ============================================================================
+
+void check_class_change() {
+  Driver d(0);
+  std::mt19937 rng(11);
+  std::vector<PortsOut> outs;
+  int64_t start = -1;
+  d.traffic = [&](PortsIn& in, const PortsOut& out) {
+    for (int p = 0; p < dk::kPairs; ++p) {
+      for (int l = 0; l < dk::kMaxLanes; ++l) in.adc_data[p][l] = 0;
+    }
+    in.ex_ready = true;
+    if (start >= 0) outs.push_back(out);
+  };
+  uint32_t ffe[dk::kPairs][24];
+  uint32_t dfe[dk::kPairs][49];
+  for (int p = 0; p < dk::kPairs; ++p) {
+    for (int k = 0; k < 24; ++k) ffe[p][k] = uint32_t((int32_t(rng() % 2000) - 999) * 256) & 0x0FFFFFFFu;
+    ffe[p][6] = 4000u << 8;
+    for (int k = 1; k <= 48; ++k) dfe[p][k] = (rng() & 0x3FFFFFu) - 0x200000u;
+    dfe[p][1] = (0x4C0000u + (rng() & 0x7FFFFu)) * (p & 1 ? 1u : 0xFFFFFFFFu);
+    for (int k = 1; k <= 48; ++k) dfe[p][k] &= 0xFFFFFFu;
+  }
+  for (int p = 0; p < dk::kPairs; ++p) {
+    const uint32_t base = 0x400u * uint32_t(p);
+    coef_write(d, base + 0x1E5u, 3000u << 8);
+    coef_write(d, base + 0x1E6u, 2000u << 8);
+    coef_write(d, base + 0x341u, 0x123456u);
+  }
+  d.access(true, kFfeStep, 0x001F0B0Bu);
+  d.access(true, kCommit, 1);
+  d.access(true, kSchedHold, 0x00010004u);
+  d.access(true, kSchedSettle, 0x00080001u);
+  d.access(true, kExportMse, 0xFFFFFFu);
+  d.access(true, kExportDwell, 1);
+  d.access(true, kSchedTrain, 3000);
+  d.access(true, kGuardCtrl, 0x01000206u);
+  d.access(true, kAdaptCtrl, kSchedEnable | kFfeEnable | kDfeEnable | kPresetEnable);
+  d.idle_until(d.cycle() + 4);
+
+  start = d.cycle();
+  d.set_mode(2);
+  d.idle_until(start + 14);
+  for (int p = 0; p < dk::kPairs; ++p) {
+    const uint32_t base = 0x400u * uint32_t(p);
+    for (int k = 0; k < 24; ++k) coef_write(d, base + 0x1E0u + uint32_t(k), ffe[p][k]);
+    for (int k = 1; k <= 48; ++k) coef_write(d, base + 0x340u + uint32_t(k), dfe[p][k]);
+  }
+  const int64_t t1 = 12 + 3000 + 1;
+  const int64_t t2 = t1 + 8 + 3000 + 1;
+  if (d.cycle() >= start + t1 - 20) {
+    std::printf("FAIL class change: preset writes ran until S + %lld\n", static_cast<long long>(d.cycle() - start));
+    ++failures;
+  }
+  expect_reg("class change, running FFE tap 6", coef_read(d, 0x400u * 3 + 0x1C6u), 2000u << 8);
+  expect_reg("class change, running DFE tap 1", coef_read(d, 0x400u * 3 + 0x301u), 0x123456u);
+  d.idle_until(start + t2 + 2 + 192 + 8);
+
+  int64_t ex = -1;
+  int words = 0;
+  for (size_t i = 0; i < outs.size(); ++i) {
+    if (!outs[i].ex_valid) continue;
+    if (ex < 0) ex = int64_t(i);
+    const int p = outs[i].ex_pair;
+    const int k = outs[i].ex_tap;
+    int64_t want = int64_t(int32_t(dfe[p][k] << 8) >> 16);
+    if (k == 1) want = std::max<int64_t>(-16383, std::min<int64_t>(16383, want));
+    if (outs[i].ex_coef != want && words < 1000) {
+      std::printf("FAIL class change: exported pair %d tap %d %d, expected %lld\n", p, k, outs[i].ex_coef,
+                  static_cast<long long>(want));
+      ++failures;
+      words = 1000;
+    }
+    if (words < 1000) ++words;
+  }
+  if (ex != t2 + 2 || words != 192) {
+    std::printf("FAIL class change: ex_valid_o from S + %lld with %d words, expected S + %lld with 192\n",
+                static_cast<long long>(ex), words, static_cast<long long>(t2 + 2));
+    ++failures;
+  }
+  expect_reg("class change GUARD_FAIL_CNT", d.access(false, kGuardFailCnt, 0), 1u);
+  expect_reg("class change RESTART_CNT", d.access(false, kRestartCnt, 0), 1u);
+  for (int p = 0; p < dk::kPairs; ++p) {
+    for (int k : {0, 6, 23}) {
+      expect_reg("class change FFE tap", coef_read(d, 0x400u * uint32_t(p) + 0x1C0u + uint32_t(k)),
+                 uint32_t(int32_t(ffe[p][k] << 4) >> 4));
+    }
+  }
+}
+
+// ============================================================================
 // Timing loop in training, 10G: random samples in [-100, 100] with a cursor
 // of 3000 (preset or written), TIM_EN with KP, KI and KO shifts 0, HOLDOFF 4,
 // T_SETTLE 8, FFE_HOLD 200, FFE_START 8. With PRESET_EN set and ANNEAL 1,
@@ -1706,6 +1807,7 @@ int main() {
   check_schedule(Round::kB1Armed);
   check_schedule(Round::kB1PresetOff);
   check_schedule(Round::kB1NoDfe);
+  check_class_change();
   check_timing_hold(true);
   check_timing_hold(false);
   check_first_tadp_update(false);
