@@ -341,6 +341,7 @@ void Model::State::equalizer_init() {
   if (super.adapt.dfe_init) {
     if (preset) {
       std::memcpy(dfe_word, dfe_preset, sizeof(dfe_word));
+      for (int p = 0; p < kPairs; ++p) guard[p].b1_preset = int32_t(floor_shift(dfe_preset[p][0], 8));
     } else {
       std::memset(dfe_word, 0, sizeof(dfe_word));
     }
@@ -367,7 +368,7 @@ void Model::State::guard_gain_update(const RxVector& v) {
       g.gain_acc += v.q[p][l] >= 0 ? v.yu[p][l] : -int64_t(v.yu[p][l]);
       if (++g.gain_count == kGainBlock) {
         bool hit = false;
-        g.gain       = int32_t(sat_s(floor_shift(g.gain_acc, 10), 16, hit));
+        g.gain       = int32_t(sat_s(floor_shift(g.gain_acc, kGainShift), 16, hit));
         g.gain_acc   = 0;
         g.gain_count = 0;
       }
@@ -387,8 +388,6 @@ void Model::State::guard_measures_end() {
       if ((tap < 0 ? -tap : tap) > cursor_mag) main = false;
     }
     g.main_line = (g.main_line << 1) | (main ? 1u : 0u);
-    g.b1_preset = g.b1_next;
-    g.b1_next   = int32_t(floor_shift(dfe_preset[p][0], 8));
   }
 }
 

@@ -1170,20 +1170,22 @@ void check_ffe_precondition_rounding() {
 // Gain measure, TRAIN at 10G without adaptation: random samples A in
 // [-200, 200], unit AGC gain and no replica give C = 16 A, and the cursor
 // filter value 3000 gives Yu[n] = (48000 A[n - 6] + 2^12) >>> 13 and
-// s[n] = +1 when Yu[n] >= 0. Pair 0 misses vector 700, which with IMP_HOLD
-// 64 flags vectors 700 to 764. Vectors 2000 to 2009 are QUIET, which empties
-// the block and clears the measure from cycle 2019. A block of 1024 unflagged
-// TRAIN symbols completed by vector w shows from cycle w + 19. Blocks from
-// vector 40 on only see the written cursor, so cycles from 1100 on are compared.
+// s[n] = +1 when Yu[n] >= 0. Pair 0 misses vector 10000, which with IMP_HOLD
+// 64 flags vectors 10000 to 10064. Vectors 20000 to 20009 are QUIET, which
+// empties the block and clears the measure from cycle 20019. A block of 16384
+// unflagged TRAIN symbols completed by vector w shows the floor mean
+// (sum >>> 14) from cycle w + 19. The first block also holds vectors read
+// before the cursor was written, so cycles from 16500 on are compared, after
+// the second block.
 // ============================================================================
 
 void check_gain_measure() {
   Driver d(2);
   std::mt19937 rng(5);
   std::vector<std::vector<int>> samples(dk::kPairs);
-  const int64_t missing = 700;
-  const int64_t quiet   = 2000;
-  const int64_t vectors = 3200;
+  const int64_t missing = 10000;
+  const int64_t quiet   = 20000;
+  const int64_t vectors = 40000;
   std::vector<std::vector<int>> seen(dk::kPairs);
   d.traffic = [&](PortsIn& in, const PortsOut&) {
     for (int p = 0; p < dk::kPairs; ++p) {
@@ -1218,8 +1220,8 @@ void check_gain_measure() {
         const int64_t a  = n >= 6 ? samples[size_t(p)][size_t(n - 6)] : 0;
         const int64_t yu = int64_t(std::floor((48000.0 * double(a) + 4096.0) / 8192.0));
         sum += yu >= 0 ? yu : -yu;
-        if (++count == 1024) {
-          const int64_t mean = int64_t(std::floor(double(sum) / 1024.0));
+        if (++count == 16384) {
+          const int64_t mean = int64_t(std::floor(double(sum) / 16384.0));
           if (w + 19 < vectors) want[size_t(w + 19)] = int(mean);
           sum   = 0;
           count = 0;
@@ -1227,7 +1229,7 @@ void check_gain_measure() {
       }
     }
     int bad = 0;
-    for (int64_t c = 1100; c < vectors; ++c) {
+    for (int64_t c = 16500; c < vectors; ++c) {
       if (seen[size_t(p)][size_t(c)] != want[size_t(c)] && bad++ < 4) {
         std::printf("FAIL gain measure pair %d cycle %lld: %d, expected %d\n", p, static_cast<long long>(c),
                     seen[size_t(p)][size_t(c)], want[size_t(c)]);
@@ -1318,19 +1320,28 @@ void check_main_tap() {
 // restart gives a cursor-only start, which disarms it: TADP at S + 26 and
 // ex_valid_o from S + 29. B1 without DFE start: DFE_EN is clear at the
 // preset start and set by a write complete in S + 13, so the rule is never
-// armed and the written b[1] of 0x2234 passes at S + 18.
+// armed and the written b[1] of 0x2234 passes at S + 18. Late preset: the
+// DFE preset tap 1 of pair 2 is raised to 0x223456 (b 0x2234, 0.5 above) by
+// a write landing at the end of S + 15, during TDFE. b1_preset_o keeps the
+// 0x1234 latched at the preset start, so the guard passes at S + 18
+// (ex_valid_o from S + 20). B1 preset race: the same write lands at the end
+// of S + 13, the pulse cycle, and the start loads and latches the old word,
+// with the same times.
 // ============================================================================
 
-enum class Round { kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace, kCursorHold, kB1Armed, kB1PresetOff, kB1NoDfe };
+enum class Round {
+  kGuard, kLimit, kCursor, kNeither, kB1Late, kPresetRace, kCursorHold, kB1Armed, kB1PresetOff, kB1NoDfe, kB1Race
+};
 
 void check_schedule(Round round) {
   const char* names[] = {"guard restart", "limit restart", "cursor start", "no start",
                          "late preset",   "preset race",   "cursor start with FFE_HOLD",
-                         "B1 armed",      "B1 armed with PRESET_EN cleared", "B1 without DFE start"};
+                         "B1 armed",      "B1 armed with PRESET_EN cleared", "B1 without DFE start",
+                         "B1 preset race"};
   const char* name   = names[int(round)];
   const bool  cursor = round == Round::kCursor || round == Round::kCursorHold;
   const bool  b1     = round == Round::kB1Late || round == Round::kB1Armed || round == Round::kB1PresetOff ||
-                  round == Round::kB1NoDfe;
+                  round == Round::kB1NoDfe || round == Round::kB1Race;
   Driver d(0);
   std::vector<PortsOut> outs;
   int64_t start = -1;
@@ -1366,7 +1377,7 @@ void check_schedule(Round round) {
   const uint32_t adapt  = kSchedEnable | kFfeEnable | kDfeEnable;
   if (round == Round::kB1NoDfe) coef_write(d, 0x400u * 2 + 0x301u, 0x223456u);
   d.access(true, kAdaptCtrl, round == Round::kB1NoDfe ? (adapt & ~kDfeEnable) | preset : adapt | preset);
-  if (round == Round::kB1Late) {
+  if (round == Round::kB1Late || round == Round::kB1Race) {
     d.access(true, kCoefAddr, 0x400u * 2 + 0x341u);
     d.access(true, kCoefWdata, 0x223456u);
   } else if (round == Round::kB1Armed || round == Round::kB1PresetOff) {
@@ -1384,7 +1395,9 @@ void check_schedule(Round round) {
   while (d.cycle() < start + span) {
     if (round == Round::kNeither && d.cycle() == start + 6) {
       d.access(true, kAdaptCtrl, adapt);
-    } else if (round == Round::kB1Late && d.cycle() == start + 11) {
+    } else if (round == Round::kB1Late && d.cycle() == start + 10) {
+      d.access(true, kCommit, 1);
+    } else if (round == Round::kB1Race && d.cycle() == start + 8) {
       d.access(true, kCommit, 1);
     } else if (round == Round::kPresetRace && d.cycle() == start + 8) {
       d.access(true, kCommit, 1);
@@ -1419,6 +1432,7 @@ void check_schedule(Round round) {
     case Round::kCursorHold: want_ex = 15; break;
     case Round::kNeither: want_ex = 15; break;
     case Round::kB1Late:
+    case Round::kB1Race:
     case Round::kB1NoDfe: want_ex = 20; break;
     case Round::kB1Armed: want_irq = 21; want_ex = 34; want_fail = 1; want_restart = 1; break;
     case Round::kB1PresetOff: want_irq = 21; want_ex = 29; want_fail = 1; want_restart = 1; break;
@@ -1693,12 +1707,12 @@ void check_training_bound(uint32_t settle, uint32_t hold) {
 // ============================================================================
 // GAIN rule, 10G: ADC samples 4 (C = 64) and the written cursor filter value
 // 147456 give Yu = (147456 * 64 + 2^12) >>> 13 = 1152 on every symbol, so
-// gain_o is 1152 from the first complete block (vectors S to S + 511, shown
-// from S + 530). FFE_EN clear (no FFE start, no FFE update), DFE_EN and
-// PRESET_EN with zero presets and DFE_SHIFT 31, HOLDOFF 4, T_SETTLE 600,
-// FFE_HOLD 5: TADP at the end of S + 609 and the trigger at S + 610. Only the
-// GAIN rule, RESTART_LIMIT 0: a pass exports (ex_valid_o from S + 612), a
-// failure stops at once (full_retrain_o from S + 612, no restart).
+// gain_o is 1152 from the first complete block (vectors S to S + 8191, shown
+// from S + 8210). FFE_EN clear (no FFE start, no FFE update), DFE_EN and
+// PRESET_EN with zero presets and DFE_SHIFT 31, HOLDOFF 4, T_SETTLE 8300,
+// FFE_HOLD 5: TADP at the end of S + 8309 and the trigger at S + 8310. Only
+// the GAIN rule, RESTART_LIMIT 0: a pass exports (ex_valid_o from S + 8312),
+// a failure stops at once (full_retrain_o from S + 8312, no restart).
 // ============================================================================
 
 void check_gain_rule(uint32_t limits, bool pass) {
@@ -1713,7 +1727,7 @@ void check_gain_rule(uint32_t limits, bool pass) {
   d.access(true, kFfeStep, 0x001F0B0Bu);
   d.access(true, kCommit, 1);
   d.access(true, kSchedHold, 0x00010004u);
-  d.access(true, kSchedSettle, 0x02580001u);
+  d.access(true, kSchedSettle, 0x206C0001u);
   d.access(true, kExportMse, 0xFFFFFFu);
   d.access(true, kExportDwell, 1);
   d.access(true, kSchedTrain, 5);
@@ -1724,7 +1738,7 @@ void check_gain_rule(uint32_t limits, bool pass) {
 
   start = d.cycle();
   d.set_mode(2);
-  d.idle_until(start + 700);
+  d.idle_until(start + 8400);
   if (d.model().guard_gain(1) != 1152) {
     std::printf("FAIL gain rule: gain_o %d, expected 1152\n", d.model().guard_gain(1));
     ++failures;
@@ -1734,8 +1748,8 @@ void check_gain_rule(uint32_t limits, bool pass) {
     if (ex < 0 && outs[i].ex_valid) ex = int64_t(i);
     if (full < 0 && outs[i].full_retrain) full = int64_t(i);
   }
-  const int64_t want_ex   = pass ? 612 : -1;
-  const int64_t want_full = pass ? -1 : 612;
+  const int64_t want_ex   = pass ? 8312 : -1;
+  const int64_t want_full = pass ? -1 : 8312;
   if (ex != want_ex || full != want_full) {
     std::printf("FAIL gain rule 0x%08x: ex_valid_o from S + %lld, full_retrain_o from S + %lld; expected %lld, %lld\n",
                 limits, static_cast<long long>(ex), static_cast<long long>(full), static_cast<long long>(want_ex),
@@ -1802,6 +1816,7 @@ int main() {
   check_schedule(Round::kCursor);
   check_schedule(Round::kNeither);
   check_schedule(Round::kB1Late);
+  check_schedule(Round::kB1Race);
   check_schedule(Round::kPresetRace);
   check_schedule(Round::kCursorHold);
   check_schedule(Round::kB1Armed);

@@ -105,7 +105,8 @@ constexpr int kAgeLast       = 27;
 // adaptation windows and histories
 constexpr int kFfeCursor     = 6;
 constexpr int kDfeTaps       = 48;
-constexpr int kGainBlock     = 1024;  // symbols of one gain measure
+constexpr int kGainBlock     = 16384; // symbols of one gain measure
+constexpr int kGainShift     = 14;
 constexpr int kMainTapDelay  = 2;     // main_tap_o shows the taps of two cycles before
 
 // main_tap_o is 0 in the first cycle out of reset and then shows the zero taps
@@ -472,8 +473,7 @@ struct Guard {
   int64_t  gain_acc;
   int      gain_count;      // symbols in the current block
   int32_t  gain;            // gain_o
-  int32_t  b1_preset;       // b1_preset_o
-  int32_t  b1_next;         // preset b[1] for the next cycle
+  int32_t  b1_preset;       // b1_preset_o, latched at a DFE preset start
   uint32_t main_line;       // main-tap bits of the last cycles, newest in bit 0
 };
 
