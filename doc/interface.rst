@@ -1469,8 +1469,9 @@ whose ``G`` of 0.73 to 0.81 straddles ``GAIN_MIN``. MAIN rejects the early
 lock (main tap 5) and a set one symbol late (main tap 7). After a preset
 start B1 rejects the lock of ``hold_pc``, the early lock and the late lock at
 55 m 10G, while the late lock at 30 m 2.5G lies only 0.05 beyond
-``B1_WINDOW``. MAIN is thus the only rule that rejects the late lock in every
-case and the early lock without a preset start, so ``MAIN_EN`` must stay set.
+``B1_WINDOW``. MAIN is thus the only rule that rejects the late lock with
+margin and the early lock without a preset start, so ``MAIN_EN`` must stay
+set.
 Without a preset start the lock of ``hold_pc`` passes GAIN and MAIN and is
 not rejected by the guard.
 
