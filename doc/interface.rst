@@ -1081,29 +1081,47 @@ and the other two are 0.
    ``main_tap_o``   dk_ffe  1      1 when ``|Ff[6]| >= |Ff[k]|`` for every ``k``, taps
                                    as they stand in cycle ``t - 2``
    ``gain_o``       dk_dfe  16 s   Cursor gain of the last complete block
-   ``b1_preset_o``  dk_dfe  16 s   ``Bd[1]`` preset ``>>> 8`` as it stands in cycle
-                                   ``t - 1``
+   ``b1_preset_o``  dk_dfe  16 s   ``Bd[1]`` preset ``>>> 8`` latched at the last
+                                   DFE preset start before cycle ``t``
    ===============  ======  =====  ===================================================
 
 ``Ff[k]`` are the 20-bit filter bits of section 5.4, and the magnitudes are
 exact (``|-2^19| = 2^19``), so a tie goes to the cursor. The taps of cycle
 ``t - 2`` include the writes made at the end of cycle ``t - 3``.
 
-The cursor gain is measured over blocks of 1,024 symbols of unflagged TRAIN
+A DFE preset start is a cycle in which ``dfe_init`` of the adaptation controls
+and the ``preset`` bit of the training controls are both set (section 8.2).
+In that cycle ``dk_dfe`` latches ``Bd[1]`` preset ``>>> 8`` (the filter bits of
+section 12.5) as the preset stands in the cycle, which is the value the
+initialization loads into tap 1. A preset start in cycle ``p`` therefore drives
+``b1_preset_o`` from cycle ``p + 1`` until and including the cycle of the next
+preset start. The latched value is kept when a bus write to tap 1 wins over
+the initialization in cycle ``p``. A preset write, a ``dfe_init`` pulse with
+``preset`` clear and a flush leave ``b1_preset_o`` unchanged, so a preset
+written during an attempt is first seen after the next preset start. Reset
+sets it to 0.
+
+The cursor gain is measured over blocks of 16,384 symbols of unflagged TRAIN
 vectors. Every valid vector whose mode is TRAIN and whose clip and impulse
 flags (section 5.1) are both clear adds, for each lane,
 ``s[n_l] * Yu[n_l]`` to the block sum ``Gs``, with ``Yu`` the unfolded FFE
 output of section 5.4 and ``s`` the PAM2 decision of the TRAIN slicer of
 section 5.5 for that symbol (+1 when ``q >= 0``, else -1, with ``q`` taken
 after the DFE when ``DFE_EN`` applies, section 12.5). A flagged TRAIN vector
-adds nothing and does not count. When the block holds 1,024 symbols it is
+adds nothing and does not count. When the block holds 16,384 symbols it is
 complete::
 
-   gain_o <= sat16(Gs >>> 10)        (units 1/128 level, 1152 for a gain of 1)
+   gain_o <= sat16(Gs >>> 14)        (units 1/128 level, 1152 for a gain of 1)
 
-and the next block starts empty. A valid vector of any other mode, and a flush,
-empty the block and set ``gain_o`` to 0, so ``gain_o`` is 0 until a block
-completes in the current TRAIN. For vector ``w`` the change is seen from cycle
+and the next block starts empty. ``Gs`` is 33 bits two's complement and never
+wraps, because ``|s * Yu| <= 2^17`` (``Yu`` is ``sat18``) and a block holds
+``2^14`` terms, so ``|Gs| <= 2^31``. The mean ``Gs >>> 14`` (floor shift) lies
+in ``-2^17`` to ``2^17``, so the clamp to 16 bits acts when the mean is below
+-32768 or above 32767. Such a clamp raises no event and is not counted.
+
+A valid vector of any other mode, and a flush, empty the block and set
+``gain_o`` to 0, so ``gain_o`` is 0 until a block completes in the current
+TRAIN. For vector ``w`` the change is seen from cycle
 ``c_adc(w) + 19``, and for a flush in cycle ``f`` from cycle ``f + 1``.
 
 12 Adaptation
