@@ -137,7 +137,10 @@ module dk_dfe
   // Presets
   // ==========================================================================
 
+  logic                    preset_start;
   logic [DfeFiltWidth-1:0] b1_preset_q;
+
+  assign preset_start = adapt_i.dfe_init && train_i.preset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,7 +150,9 @@ module dk_dfe
       if (preset_write) begin
         preset_q[bus_index] <= bus_wdata;
       end
-      b1_preset_q <= preset_q[0][DfeCoefWidth-1 -: DfeFiltWidth];
+      if (preset_start) begin
+        b1_preset_q <= preset_q[0][DfeCoefWidth-1 -: DfeFiltWidth];
+      end
     end
   end
 
@@ -628,7 +633,7 @@ module dk_dfe
   // Cursor gain over blocks of unflagged TRAIN symbols (c+17, c+18)
   // ==========================================================================
 
-  localparam int unsigned BlockSymbols = 1024;
+  localparam int unsigned BlockSymbols = 16384;
   localparam int unsigned BlockShift   = $clog2(BlockSymbols);
   localparam int unsigned TermWidth    = UnfoldWidth + Lanes;
   localparam int unsigned GainSumWidth = UnfoldWidth + BlockShift + 1;
@@ -735,6 +740,10 @@ module dk_dfe
   `DK_ASSERT(a_preset_holds, !preset_write |=> (preset_q == $past(preset_q)), clk_i, rst_ni)
   `DK_ASSERT(a_preset_init, init && train_i.preset && !bus_write |=> (coef_q == $past(preset_q)),
              clk_i, rst_ni)
+  `DK_ASSERT(a_b1_preset_latch, preset_start |=> (b1_preset_o == $past(
+             preset_q[0][DfeCoefWidth-1 -: DfeFiltWidth])), clk_i, rst_ni)
+  `DK_ASSERT(a_b1_preset_holds, !preset_start |=> (b1_preset_o == $past(b1_preset_o)), clk_i,
+             rst_ni)
   `DK_ASSERT(a_gain_cleared, ctrl_i.flush |=> (gain_o == '0), clk_i, rst_ni)
   `DK_ASSERT(a_block_symbols, (32'(block_count_q) % Lanes) == 0, clk_i, rst_ni)
   `DK_ASSERT(a_data_signs_zero, arrive && (ffe_mode_i == ModeData) |=> (hist_q[Lanes-1:0] == '0),
