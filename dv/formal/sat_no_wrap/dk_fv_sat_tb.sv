@@ -12,6 +12,8 @@ module dk_fv_sat_tb;
   localparam int unsigned CancSlots    = CancTaps / CancBlocks;
   localparam int unsigned Lanes        = lanes_of(1'b0);
   localparam int unsigned FfeWrite     = RxLatency + 7;
+  localparam int unsigned GainRunStart = 20000;
+  localparam int unsigned GainRunEnd   = 90000;
 
   logic clk;
   logic rst_n;
@@ -224,6 +226,11 @@ module dk_fv_sat_tb;
     return ($urandom % 1000) < per_mille;
   endfunction
 
+  // a gain block needs 16,384 symbols with no flush and no other mode
+  function automatic logic gain_run(input int unsigned cycle);
+    return (cycle >= GainRunStart) && (cycle < GainRunEnd);
+  endfunction
+
   initial begin
     void'($urandom(Seed));
     failures       = 0;
@@ -303,7 +310,7 @@ module dk_fv_sat_tb;
       end
 
       // DFE
-      ctrl.flush      = flush;
+      ctrl.flush      = flush && !gain_run(cycle);
       adapt.dfe_upd   = !chance(50);
       adapt.dfe_en    = chance(500);
       adapt.dfe_init  = ($urandom % 20000) == 0;
@@ -311,7 +318,9 @@ module dk_fv_sat_tb;
       adapt.dfe_shift = chance(900) ? AdaptStepWidth'($urandom % 4) : AdaptStepWidth'($urandom);
       dfe_valid       = (cycle % 2) == 0;
       // long TRAIN runs let the gain blocks complete
-      if (($urandom % 5000) == 0) begin
+      if (gain_run(cycle)) begin
+        dfe_mode = ModeTrain;
+      end else if (($urandom % 5000) == 0) begin
         dfe_mode = chance(800) ? ModeTrain : mode_e'($urandom % 4);
       end
       dfe_flags       = chance(5) ? flags_t'(1) : '0;

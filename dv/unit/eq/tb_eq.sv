@@ -18,6 +18,14 @@ module tb_eq;
   localparam int unsigned StepLag = 6;   // step shift driven in c+26
   localparam logic [1:0]  Pair    = 2'd1;
 
+  // gain blocks and the run without flush or mode change that completes them
+  localparam int unsigned GainBlock    = 16384;
+  localparam int unsigned GainShift    = 14;
+  localparam int unsigned GainRunStart = 20000;
+  localparam int unsigned GainRunHigh  = 70000;
+  localparam int unsigned GainRunLow   = 120000;
+  localparam int unsigned GainRunEnd   = 170000;
+
   localparam logic [CbusAddrWidth-1:0] PairBase  = CbusAddrWidth'(Pair) * CbusPairStride;
   localparam logic [CbusAddrWidth-1:0] FfeTap    = PairBase + 13'h1c0;
   localparam logic [CbusAddrWidth-1:0] FfePreset = PairBase + 13'h1e0;
@@ -255,9 +263,12 @@ module tb_eq;
   longint dfe_init_expect [1:DfeTaps];
 
   int unsigned gain_blocks;
+  int unsigned gain_clamps_high;
+  int unsigned gain_clamps_low;
   int unsigned gain_restarts;
   int unsigned gain_checks;
   int unsigned dfe_preset_inits;
+  int unsigned b1_stale;
 
   task automatic fail(input string what);
     failures++;
@@ -416,8 +427,9 @@ module tb_eq;
       if (adapt.dfe_init && train.preset) dfe_preset_inits++;
       if (land_dfe) dfe_init_expect[land_dfe_tap] = sext(longint'(bus_wdata_q), DfeCoefWidth) >>> 8;
 
-      // ---- DFE presets and b1
-      b1_m = dfe_preset_m[1] >>> 8;
+      // ---- DFE presets and b1, latched at a preset start before the write lands
+      if (adapt.dfe_init && train.preset) b1_m = dfe_preset_m[1] >>> 8;
+      if ((dfe_preset_m[1] >>> 8) != b1_m) b1_stale++;
       if (land_dfe_preset) dfe_preset_m[land_dfe_tap] = sext(longint'(bus_wdata_q), DfeCoefWidth);
 
       // ---- gain blocks: the vector seen at c+17 counts at the end of c+18
@@ -436,8 +448,10 @@ module tb_eq;
           end else if (gain_clean) begin
             block_sum   += gain_term;
             block_count += Lanes;
-            if (block_count == 1024) begin
-              gain_m      = sat(block_sum >>> 10, GuardGainWidth);
+            if (block_count == GainBlock) begin
+              gain_m      = sat(block_sum >>> GainShift, GuardGainWidth);
+              if ((block_sum >>> GainShift) > gain_m) gain_clamps_high++;
+              if ((block_sum >>> GainShift) < gain_m) gain_clamps_low++;
               block_sum   = 0;
               block_count = 0;
               gain_blocks++;
@@ -536,6 +550,10 @@ module tb_eq;
     return ($urandom % 1000) < per_mille;
   endfunction
 
+  function automatic logic gain_run(input int unsigned cycle);
+    return (cycle >= GainRunStart) && (cycle < GainRunEnd);
+  endfunction
+
   function automatic logic [CbusAddrWidth-1:0] pick_addr();
     case ($urandom % 8)
       0, 1: return FfeTap + CbusAddrWidth'($urandom % FfeTaps);
@@ -576,9 +594,12 @@ module tb_eq;
     main_off = 0;
     bus_reads = 0;
     gain_blocks = 0;
+    gain_clamps_high = 0;
+    gain_clamps_low = 0;
     gain_restarts = 0;
     gain_checks = 0;
     dfe_preset_inits = 0;
+    b1_stale = 0;
     rst_n = 1'b0;
     ctrl = '0;
     ctrl.mode = ModeTrain;
@@ -613,7 +634,7 @@ module tb_eq;
       @(negedge clk);
 
       // ---- flush and strobe
-      ctrl.flush  = chance(1) && (cycle > 100);
+      ctrl.flush  = chance(1) && (cycle > 100) && !gain_run(cycle);
       ctrl.strobe = !ctrl.flush && ((strobe_count % Period) == 0);
       strobe_count = ctrl.flush ? 0 : strobe_count + 1;
 
@@ -644,6 +665,8 @@ module tb_eq;
       adapt.ffe_shift = chance(900) ? AdaptStepWidth'(10 + $urandom % 12) : AdaptStepWidth'($urandom);
       adapt.ffe_init  = chance(2);
       adapt.dfe_en    = chance(950) ? adapt.dfe_en : !adapt.dfe_en;
+      // the bypass keeps the inverted decisions of the late run
+      if ((cycle >= GainRunLow) && (cycle < GainRunEnd)) adapt.dfe_en = 1'b0;
       adapt.dfe_upd   = !chance(100);
       adapt.dfe_shift = AdaptStepWidth'(6 + $urandom % 8);
       adapt.dfe_init  = chance(2);
@@ -669,17 +692,25 @@ module tb_eq;
       end
 
       // ---- DFE stream
-      if (($urandom % 4000) == 0) begin
+      if (gain_run(cycle)) begin
+        dfe_run_mode = ModeTrain;
+      end else if (($urandom % 4000) == 0) begin
         dfe_run_mode = chance(850) ? ModeTrain : mode_e'($urandom % 4);
       end
       dfe_in_valid  = ctrl.strobe;
       dfe_in_mode   = dfe_run_mode;
       dfe_in_flags  = chance(4) ? flags_t'(2'b10) : '0;
+      // large levels late in the run drive the block mean past both clamps,
+      // the last part with decisions of the wrong sign
       for (int l = 0; l < Lanes; l++) begin
-        automatic int level = chance(500) ? 1152 : -1152;
+        automatic int     level = chance(500) ? 1152 : -1152;
+        automatic longint yu;
+        if ((cycle >= GainRunHigh) && (cycle < GainRunEnd)) level *= 100;
         dfe_in_unfold[l] = UnfoldWidth'(level + $signed($urandom % 401) - 200);
         if (chance(5)) dfe_in_unfold[l] = UnfoldWidth'($urandom);
-        dfe_in_soft[l]   = SoftWidth'(sat(sext(longint'(dfe_in_unfold[l]), UnfoldWidth), SoftWidth));
+        yu = sext(longint'(dfe_in_unfold[l]), UnfoldWidth);
+        if ((cycle >= GainRunLow) && (cycle < GainRunEnd)) yu = -yu;
+        dfe_in_soft[l] = SoftWidth'(sat(yu, SoftWidth));
       end
     end
 
@@ -690,13 +721,16 @@ module tb_eq;
              ffe_checks, ffe_updates, ffe_precond_updates, ffe_preset_inits, ffe_collisions);
     $display("tb_eq: main tap %0d checks, %0d off the cursor; %0d bus reads",
              main_checks, main_off, bus_reads);
-    $display("tb_eq: gain %0d checks, %0d blocks, %0d restarts; %0d DFE preset inits",
-             gain_checks, gain_blocks, gain_restarts, dfe_preset_inits);
+    $display("tb_eq: gain %0d checks, %0d blocks, %0d clamped high, %0d clamped low, %0d restarts",
+             gain_checks, gain_blocks, gain_clamps_high, gain_clamps_low, gain_restarts);
+    $display("tb_eq: %0d DFE preset inits, %0d cycles with b1 preset held against a newer preset",
+             dfe_preset_inits, b1_stale);
     if (failures != 0) begin
       $fatal(1, "tb_eq: %0d failures", failures);
     end
     if (ffe_precond_updates == 0 || ffe_preset_inits == 0 || ffe_collisions == 0 || main_off == 0
-        || gain_blocks == 0 || gain_restarts == 0 || dfe_preset_inits == 0 || bus_reads == 0) begin
+        || gain_blocks == 0 || gain_clamps_high == 0 || gain_clamps_low == 0 || gain_restarts == 0
+        || dfe_preset_inits == 0 || b1_stale == 0 || bus_reads == 0) begin
       $fatal(1, "tb_eq: a checked path was not exercised");
     end
     $finish;
