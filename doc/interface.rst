@@ -1266,7 +1266,10 @@ same at every rate of a build.
 
 The DFE of a pair has 48 taps ``Bd[k]`` (``k = 1 .. 48``), 24-bit two's
 complement, each with a preset word of the same format (section 8.2). Its
-filter bits ``b[k] = Bd[k] >>> 8`` have the precoder format Q3.13. The DFE acts on vectors whose mode is TRAIN while ``DFE_EN`` is set.
+filter bits ``b[k] = Bd[k] >>> 8`` have the precoder format Q3.13. A DFE
+preset start also latches the filter bits of the ``Bd[1]`` preset as
+``b1_preset_o`` (section 11). The DFE acts on vectors whose mode is TRAIN while
+``DFE_EN`` is set.
 The slicer input of section 5.5 is then::
 
    R[n] = (9 * sum(k = 1 .. 48) b[k] * s[n - k] + 2^5) >>> 6     (units 1/128)
