@@ -1309,13 +1309,12 @@ cycle ``s + 2``. The table below gives the controls per phase. ``run`` releases 
    DTRK   -    run  run  run     adjoint, CANC_D  FFE_FLOOR    -
    =====  ===  ===  ===  ======  ===============  ===========  ============
 
-The timing loop (``run*``) depends on ``ADAPT_CTRL.PRESET_EN``. With
-``PRESET_EN`` set it runs in TDFE and TADP. With ``PRESET_EN`` clear it is held
-in TDFE, and in TADP while ``A`` is below ``FFE_FLOOR``, because a loop that
-runs while the FFE and DFE are far from convergence locks away from the phase
-at which the cancellers were trained in QCAN. A preset start gives correct
-decisions from the first TDFE strobe, so the loop can follow the far-end
-signal from there.
+The timing loop (``run*``) is held in TDFE, and in TADP while ``A`` is below
+``FFE_FLOOR``, whatever ``ADAPT_CTRL.PRESET_EN`` reads. The detector works on
+the output of an FFE that is held in TDFE and far from convergence during the
+anneal, and a loop that follows it there can lock away from the phase at which
+the cancellers were trained in QCAN, after a preset start as well as after a
+cursor-only start.
 
 The canceller error source is the QUIET source while the current mode is
 QUIET and the adjoint source otherwise, in every phase. The echo, NEXT, FFE
@@ -1352,7 +1351,11 @@ few codes. The system must derive ``clk_i``, and with it the transmit and
 sampling clocks of the converters, from the frequency recovered from the
 partner, so that only a residual error reaches the loop. The loop starts with
 ``IN = 0`` after reset and its detector error is 0 in QUIET, so nothing is
-learnt before TRAIN.
+learnt before TRAIN. In TRAIN the loop is held through TSET, TDFE and the
+anneal, and a residual error builds up phase unopposed over that time. With
+the schedule registers at their reset values the hold lasts 20,736 strobes
+from TSET entry after a preset start (256 in TSET, 8,192 in TDFE and three
+anneal steps of 4,096) and 12,544 strobes after a cursor-only start.
 
 The residual error is given as a phase budget, the phase in codes that it
 accumulates on the far-end signal from the first TRAIN strobe to the export.
@@ -1366,8 +1369,10 @@ reset values, training tolerates an excursion of 12 codes built up at 10 ppm
 and then held, and a lasting error of 0.1 ppm, of either sign. The other
 ``CTRL`` loops may be on or off. The table below gives the cases in which
 these figures were run, on the bit-exact model with the error on the far-end
-signal alone and one noise-free seed per case. The design has not run them,
-and the 10G 100 m and 5G full cases were not run (Known Issues).
+signal alone and one noise-free seed per case. They were run with the loop
+released from the first TDFE strobe after a preset start, and have not been
+run again with the hold given above. The design has not run them, and the 10G
+100 m and 5G full cases were not run (Known Issues).
 
 .. table:: Residual frequency error in training, cases run
 
