@@ -409,14 +409,11 @@ module dk_sched
       agc_run = (phase_d == PhaseQset) || (phase_d == PhaseTset);
       dc_run  = (phase_d != PhaseOff) && (phase_d != PhaseHold);
       blw_run = (phase_d == PhaseTdfe) || (phase_d == PhaseTadp) || (phase_d == PhaseDtrk);
-      // The detector of an unconverged FFE and DFE locks away from the phase
-      // the cancellers were trained at, so from the cursor-only start timing
-      // waits for the anneal. A preset start decides well from TDFE on.
-      tim_run = blw_run;
-      if (!train_cfg_i.preset_en) begin
-        tim_run = blw_run && (phase_d != PhaseTdfe)
-               && !((phase_d == PhaseTadp) && (shift_d < cfg_i.ffe_floor));
-      end
+      // The detector of a held or annealing FFE locks away from the phase the
+      // cancellers were trained at, so timing waits for the anneal after
+      // either start.
+      tim_run = blw_run && (phase_d != PhaseTdfe)
+             && !((phase_d == PhaseTadp) && (shift_d < cfg_i.ffe_floor));
       // The FFE reads its shift a cycle ahead of its enable, so the first
       // update of TADP takes the shift driven in TSET or TDFE.
       case (phase_d)

@@ -230,7 +230,7 @@ class Model {
       agc = phase == kQset || phase == kTset;
       dc = phase != kOff && phase != kHold;
       blw = phase == kTdfe || phase == kTadp || phase == kDtrk;
-      tim = c.preset_en ? blw : blw && phase != kTdfe && !(phase == kTadp && anneal < c.ffe_floor);
+      tim = blw && phase != kTdfe && !(phase == kTadp && anneal < c.ffe_floor);
       if (phase == kQcan) {
         canc = true;
         canc_step = c.canc_q;
@@ -661,6 +661,38 @@ static void case_starts(Bench& b) {
   }
 }
 
+// the timing loop is held through TSET, TDFE and the anneal after either
+// start, and a PRESET_EN write in TADP does not release it
+static void case_timing_hold(Bench& b) {
+  for (int preset = 0; preset < 2; ++preset) {
+    for (int hold = 0; hold < 2; ++hold) {
+      b.in.cfg = small_config();
+      b.in.cfg.preset_en = preset;
+      b.in.cfg.ffe_hold = hold ? 7 : 0;
+      b.in.cfg.t_settle = 5;
+      b.in.cfg.ffe_start = 2;
+      b.in.cfg.ffe_floor = 5;
+      b.in.cfg.anneal = 4;
+      b.reset(SCHED_AP_BUILD ? 1 + hold : 2 * hold);
+      b.set_mse(0x4000);
+      b.in.mode = kModeTrain;
+      b.until([&] { return b.model.phase() == kTset; }, 200);
+      const int64_t want = 5 + (preset && hold ? 7 : 0) + 3 * 4;
+      int64_t strobes = 0;
+      while (b.last.tim_hold && strobes <= want + 10) {
+        if (!preset && b.model.phase() == kTadp) b.in.cfg.preset_en = true;
+        b.step();
+        if (b.last.tim_hold && b.in.strobe) ++strobes;
+      }
+      b.want(strobes == want, "timing released " + std::to_string(strobes) + " strobes after the TSET entry, want " +
+                                  std::to_string(want));
+      b.want(b.model.phase() == kTadp, "timing released in TADP");
+      b.run_strobes(20);
+      b.want(!b.last.tim_hold, "timing runs in TADP at the floor");
+    }
+  }
+}
+
 // the first FFE update of TADP reads FFE_START a cycle ahead of its enable,
 // after reset (A of 0) and after a restart
 static void case_first_ffe_shift(Bench& b) {
@@ -967,6 +999,7 @@ int main(int argc, char** argv) {
   const std::vector<std::pair<std::string, void (*)(Bench&)>> cases = {
       {"tdfe_export", case_tdfe_export},
       {"starts", case_starts},
+      {"timing_hold", case_timing_hold},
       {"first_ffe_shift", case_first_ffe_shift},
       {"guard_restart", case_guard_restart},
       {"b1_attempt", case_b1_attempt},
