@@ -1662,6 +1662,44 @@ void check_first_tadp_update(bool preset) {
 }
 
 // ============================================================================
+// First TADP update after a restart, 10G, ADC samples 4, zero presets,
+// FFE_START 8, FFE_FLOOR 11, ANNEAL 1, DFE_SHIFT 31, HOLDOFF 4, T_SETTLE 8,
+// FFE_HOLD 30, DWELL 1 and the GAIN rule alone (gain_o is still 0),
+// RESTART_LIMIT 1. The first attempt enters TADP at the end of S + 42, A
+// reaches 11 at S + 45 and the guard fails at S + 46. The restart gives the
+// preset start in S + 55 and TADP at the end of E = S + 84, with A still 11
+// until then. The first update (vector E - 26, reading the zero taps) is
+// written at the end of E + 1 with FFE_START and the second at E + 2 with A
+// = 8, so every tap is 0, 576 and 1152 in cycles E + 1 to E + 3.
+// ============================================================================
+
+void check_first_tadp_update_after_restart() {
+  const int64_t enter = 84;
+  for (int tap : {0, 6, 23}) {
+    for (int64_t after = 0; after <= 2; ++after) {
+      Driver d(0);
+      d.access(true, kFfeStep, 0x001F0B08u);
+      d.access(true, kCommit, 1);
+      d.access(true, kSchedHold, 0x00010004u);
+      d.access(true, kSchedSettle, 0x00080001u);
+      d.access(true, kExportMse, 0xFFFFFFu);
+      d.access(true, kExportDwell, 1);
+      d.access(true, kSchedTrain, 30);
+      d.access(true, kGuardCtrl, 0x0101u);
+      d.access(true, kAdaptCtrl, kSchedEnable | kFfeEnable | kDfeEnable | kPresetEnable);
+      d.idle_until(d.cycle() + 4);
+      const int64_t start = d.cycle();
+      d.set_mode(2);
+      const int64_t sample = start + enter + 1 + after;
+      uint32_t value = 0;
+      read_word(d, 0x800u + 0x1C0u + uint32_t(tap), sample, value);
+      expect("first TADP update after a restart", tap, sample - start, int32_t(value), 576 * after);
+      if (tap == 0 && after == 0) expect_reg("restart before the first update", d.access(false, kRestartCnt, 0), 1u);
+    }
+  }
+}
+
+// ============================================================================
 // Training bound, 10G: EXPORT_MSE 0 (no trigger), TRAIN_LIMIT 1, RESTART_LIMIT
 // 3, HOLDOFF 4 and PRESET_EN set. TSET is entered from HOLD at e = S + 4, and
 // the stop falls on the strobe e + 4 * (T_SETTLE + 256), T_SETTLE 0 counted
@@ -1827,6 +1865,7 @@ int main() {
   check_timing_hold(false);
   check_first_tadp_update(false);
   check_first_tadp_update(true);
+  check_first_tadp_update_after_restart();
   check_training_bound(0, 0);
   check_training_bound(0, 100);
   check_training_bound(8, 300);
