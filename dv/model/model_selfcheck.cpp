@@ -1575,12 +1575,13 @@ void check_class_change() {
 // ============================================================================
 // Timing loop in training, 10G: random samples in [-100, 100] with a cursor
 // of 3000 (preset or written), TIM_EN with KP, KI and KO shifts 0, HOLDOFF 4,
-// T_SETTLE 8, FFE_HOLD 200, FFE_START 8. With PRESET_EN set and ANNEAL 1,
-// TDFE runs from S + 13 to S + 212 and the loop runs in it. The first TRAIN
-// vector (S) updates at the end of S + 23, so phase_o can first move at
-// S + 24. With PRESET_EN clear TSET goes straight to TADP at the end of
-// S + 12, and with ANNEAL 64 the loop is held until A reaches FFE_FLOOR 11 at
-// the end of S + 204, so phase_o does not move before S + 206.
+// T_SETTLE 8, FFE_HOLD 200, FFE_START 8. The loop is held in TDFE and in
+// TADP until A reaches FFE_FLOOR 11, and released from the cycle after. With
+// PRESET_EN set and ANNEAL 1, TDFE runs from S + 13 to S + 212 and A reaches
+// 11 at the end of S + 215, so phase_o does not move before S + 217. With
+// PRESET_EN clear TSET goes straight to TADP at the end of S + 12, and with
+// ANNEAL 64 A reaches 11 at the end of S + 204, so phase_o does not move
+// before S + 206. Either loop must move by S + 320.
 // ============================================================================
 
 void check_timing_hold(bool preset) {
@@ -1616,7 +1617,7 @@ void check_timing_hold(bool preset) {
       break;
     }
   }
-  const bool ok = preset ? (moved >= 24 && moved <= 120) : (moved >= 206 && moved <= 320);
+  const bool ok = preset ? (moved >= 217 && moved <= 320) : (moved >= 206 && moved <= 320);
   if (!ok) {
     std::printf("FAIL timing hold with PRESET_EN %d: phase_o first moved at S + %lld\n", int(preset),
                 static_cast<long long>(moved));

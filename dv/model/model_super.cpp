@@ -81,10 +81,7 @@ Adapt Model::State::super_controls() const {
     a.agc_hold = !(phase == kPhaseQset || phase == kPhaseTset);
     a.dc_hold  = phase == kPhaseOff || phase == kPhaseHold;
     a.blw_hold = !(phase == kPhaseTdfe || phase == kPhaseTadp || phase == kPhaseDtrk);
-    a.tim_hold = a.blw_hold;
-    if (!((r.adapt_ctrl >> 4) & 1u)) {
-      a.tim_hold = a.tim_hold || phase == kPhaseTdfe || (phase == kPhaseTadp && super.anneal < ffe_last);
-    }
+    a.tim_hold = a.blw_hold || phase == kPhaseTdfe || (phase == kPhaseTadp && super.anneal < ffe_last);
     switch (phase) {
       // the FFE reads its shift a cycle early, so TADP starts on FFE_START
       case kPhaseTset:
