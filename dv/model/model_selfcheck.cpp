@@ -1575,12 +1575,13 @@ void check_class_change() {
 // ============================================================================
 // Timing loop in training, 10G: random samples in [-100, 100] with a cursor
 // of 3000 (preset or written), TIM_EN with KP, KI and KO shifts 0, HOLDOFF 4,
-// T_SETTLE 8, FFE_HOLD 200, FFE_START 8. With PRESET_EN set and ANNEAL 1,
-// TDFE runs from S + 13 to S + 212 and the loop runs in it. The first TRAIN
-// vector (S) updates at the end of S + 23, so phase_o can first move at
-// S + 24. With PRESET_EN clear TSET goes straight to TADP at the end of
-// S + 12, and with ANNEAL 64 the loop is held until A reaches FFE_FLOOR 11 at
-// the end of S + 204, so phase_o does not move before S + 206.
+// T_SETTLE 8, FFE_HOLD 200, FFE_START 8. The loop is held in TDFE and in
+// TADP until A reaches FFE_FLOOR 11, and released from the cycle after. With
+// PRESET_EN set and ANNEAL 1, TDFE runs from S + 13 to S + 212 and A reaches
+// 11 at the end of S + 215, so phase_o does not move before S + 217. With
+// PRESET_EN clear TSET goes straight to TADP at the end of S + 12, and with
+// ANNEAL 64 A reaches 11 at the end of S + 204, so phase_o does not move
+// before S + 206. Either loop must move by S + 320.
 // ============================================================================
 
 void check_timing_hold(bool preset) {
@@ -1616,7 +1617,7 @@ void check_timing_hold(bool preset) {
       break;
     }
   }
-  const bool ok = preset ? (moved >= 24 && moved <= 120) : (moved >= 206 && moved <= 320);
+  const bool ok = preset ? (moved >= 217 && moved <= 320) : (moved >= 206 && moved <= 320);
   if (!ok) {
     std::printf("FAIL timing hold with PRESET_EN %d: phase_o first moved at S + %lld\n", int(preset),
                 static_cast<long long>(moved));
@@ -1657,6 +1658,44 @@ void check_first_tadp_update(bool preset) {
       read_word(d, 0x400u + 0x1C0u + uint32_t(tap), sample, value);
       expect(preset ? "first TADP update after TDFE" : "first TADP update after TSET", tap, sample - start,
              int32_t(value), 576 * after);
+    }
+  }
+}
+
+// ============================================================================
+// First TADP update after a restart, 10G, ADC samples 4, zero presets,
+// FFE_START 8, FFE_FLOOR 11, ANNEAL 1, DFE_SHIFT 31, HOLDOFF 4, T_SETTLE 8,
+// FFE_HOLD 30, DWELL 1 and the GAIN rule alone (gain_o is still 0),
+// RESTART_LIMIT 1. The first attempt enters TADP at the end of S + 42, A
+// reaches 11 at S + 45 and the guard fails at S + 46. The restart gives the
+// preset start in S + 55 and TADP at the end of E = S + 84, with A still 11
+// until then. The first update (vector E - 26, reading the zero taps) is
+// written at the end of E + 1 with FFE_START and the second at E + 2 with A
+// = 8, so every tap is 0, 576 and 1152 in cycles E + 1 to E + 3.
+// ============================================================================
+
+void check_first_tadp_update_after_restart() {
+  const int64_t enter = 84;
+  for (int tap : {0, 6, 23}) {
+    for (int64_t after = 0; after <= 2; ++after) {
+      Driver d(0);
+      d.access(true, kFfeStep, 0x001F0B08u);
+      d.access(true, kCommit, 1);
+      d.access(true, kSchedHold, 0x00010004u);
+      d.access(true, kSchedSettle, 0x00080001u);
+      d.access(true, kExportMse, 0xFFFFFFu);
+      d.access(true, kExportDwell, 1);
+      d.access(true, kSchedTrain, 30);
+      d.access(true, kGuardCtrl, 0x0101u);
+      d.access(true, kAdaptCtrl, kSchedEnable | kFfeEnable | kDfeEnable | kPresetEnable);
+      d.idle_until(d.cycle() + 4);
+      const int64_t start = d.cycle();
+      d.set_mode(2);
+      const int64_t sample = start + enter + 1 + after;
+      uint32_t value = 0;
+      read_word(d, 0x800u + 0x1C0u + uint32_t(tap), sample, value);
+      expect("first TADP update after a restart", tap, sample - start, int32_t(value), 576 * after);
+      if (tap == 0 && after == 0) expect_reg("restart before the first update", d.access(false, kRestartCnt, 0), 1u);
     }
   }
 }
@@ -1827,6 +1866,7 @@ int main() {
   check_timing_hold(false);
   check_first_tadp_update(false);
   check_first_tadp_update(true);
+  check_first_tadp_update_after_restart();
   check_training_bound(0, 0);
   check_training_bound(0, 100);
   check_training_bound(8, 300);
