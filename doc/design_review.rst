@@ -8,7 +8,8 @@ Disko-DSP Design Review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through the plan and
 recomputed its budgets. A second review of the plan added the cases of section
-3. Every fault that held is listed below with its severity, the fix in the
+3, and a review of the training redesign added the cases of section 8.
+Every fault that held is listed below with its severity, the fix in the
 design, and the test or run that covers it. Where that test does not exist
 yet, the row says so.
 
@@ -818,3 +819,112 @@ larger disturbance is a divergence for the recovery supervisor. The test must
 push by at most 1/16 of the tap in DATA (residual of at most 0.4 level) and check
 that the tap moves back, and the specification should state the tracking
 time constant at the reset ``CANC_D``.
+
+8 Review of the training redesign
+=================================
+
+The scheme of section 7.4, with the specification text of its registers,
+phases, guard and restart, was reviewed by a reviewer who had only the
+requirements, the Interface Specification and the plan. The table below
+lists the findings T1 to T18, each with its fix or the reason for none. A
+finding without a fix is also listed in the known issues.
+
+.. list-table:: Training redesign review
+   :header-rows: 1
+   :widths: 5 8 29 30 28
+
+   * - Ref
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - T1
+     - high
+     - A restart that expects the host to write another cable class in the 256 strobes of TSET cannot finish 288 window writes in time, so the preset start loads a mix of two classes.
+     - The presets can be written at any time and take effect only at the next preset start. The text that asked for writes in TSET is removed (Interface Specification, section 13.3).
+     - Case ``b1_attempt`` of ``make test-sched``. No top-level test rewrites the presets during TADP.
+   * - T2
+     - medium
+     - The B1 rule compared ``b1`` with the live preset register, so a preset written during TADP moved the reference of the running attempt, and a preset never loaded was still checked.
+     - ``b1_preset_o`` holds the value latched at the DFE preset start, and the rule is armed only after a DFE preset start of the same attempt (sections 11 and 13.4).
+     - ``make test-eq`` (latched value), case ``b1_attempt`` of ``make test-sched``
+   * - T3
+     - high
+     - A lasting frequency error of a timing slave accumulates phase over TRAIN and DATA beyond the timing-loss limit and the canceller window, and the 20 ppm table could not hold.
+     - The specification now states that a slave's frequency error is removed outside the block and gives the tolerance as a phase budget in codes (sections 6.2 and 13.2). Slave training from reset is not met and is listed.
+     - ``train_slave_freq_10g``, ``train_slave_freq_2g5`` (known failures)
+   * - T4
+     - medium
+     - The timing loop ran from the TDFE entry with a preset start. At 30 m 10G one pair settled at -103 codes and 27 dB in the design and the bit-exact model.
+     - The loop is held in TDFE and in TADP while ``A`` is below ``FFE_FLOOR`` for both starts (section 13.2).
+     - ``adapt_timing``, ``adapt_wander``
+   * - T5
+     - medium
+     - The reset ``FFE_HOLD`` sent every cursor-only start through TDFE, which the study found among the worst candidates.
+     - TDFE is entered only with ``FFE_HOLD`` not 0 and ``PRESET_EN`` set (section 13.1).
+     - Case ``starts`` of ``make test-sched``
+   * - T6
+     - medium
+     - The step shift of the first FFE update of TADP, read one cycle before its enable, was not defined for the phase before TADP.
+     - The FFE shift control is ``FFE_START`` in TSET and TDFE, ``A`` in TADP and ``FFE_FLOOR`` elsewhere (section 13.2). Before the fix the design drove ``FFE_FLOOR`` there.
+     - Case ``first_ffe_shift`` of ``make test-sched``, every adaptive top-level test
+   * - T7
+     - medium
+     - A gain measure over 1,024 symbols has a spread of about 0.06 at 100 m 10G, so some correct sets fail the GAIN rule.
+     - The block is 16,384 symbols (section 11).
+     - ``make test-eq``, ``adapt_100m_10g`` over five seeds (``make test-long``)
+   * - T8
+     - medium
+     - A restart keeps the timing phase and the canceller state of the failed attempt, so the next attempt can fall into the same lock.
+     - None in this release. A restart reloads the equalizers from the presets, and the restart limit ends a repeated lock with the full-retrain request.
+     - ``adapt_guard_late`` (restarts reload the FFE presets)
+   * - T9
+     - medium
+     - Training had no stated progress bound.
+     - Section 13.5 states the bound, and the assertion ``a_train_progress`` of ``dk_sched`` checks it. There is no sby form of it.
+     - Case ``progress_bound`` of ``make test-sched``, ``adapt_train_limit``
+   * - T10
+     - low
+     - Updates of vectors read before the preset start land on the preset taps.
+     - None. The disturbance is at most 0.07 per DFE tap, and TDFE removes it. Both models follow the same rule.
+     - Every adaptive top-level test (compared with the bit-exact model)
+   * - T11
+     - low
+     - After an export and a flush in TRAIN the DFE stays frozen, so a second export can send the untrained preset.
+     - None in this release.
+     - Not tested
+   * - T12
+     - low
+     - The guard is thin in some cases: without a preset start the ``hold_pc`` lock passes both remaining rules, and the early lock's gain straddles ``GAIN_MIN``.
+     - Section 13.4 states which rule rejects which lock and that ``MAIN_EN`` must stay set.
+     - ``adapt_guard_late`` (the MAIN rule)
+   * - T13
+     - low
+     - The FFE write at ``c_adc(w) + 27`` lengthens the FFE loop, and ``FFE_PC`` on a short channel raises its fastest mode nine-fold.
+     - ``FFE_PC`` is set only with the 100 m presets of 10G and 5G. The NumPy model has the same delay.
+     - Every adaptive top-level test
+   * - T14
+     - low
+     - The gain sum width and its clamp were not stated.
+     - Section 11 states the width and the clamp.
+     - ``make test-eq``, proof ``sat_no_wrap``
+   * - T15
+     - low
+     - A preset write in DATA abandons a running snapshot, although presets are not checkpointed.
+     - None in this release.
+     - Not tested
+   * - T16
+     - low
+     - ``RESTART_LIMIT`` allows at most 15 restarts in one TRAIN.
+     - Section 13.5 states that a longer search leaves TRAIN through the full-retrain request.
+     - ``adapt_train_limit``
+   * - T17
+     - low
+     - Neither the host nor a test can see which pair failed which guard rule.
+     - None in this release.
+     - Not tested
+   * - T18
+     - low
+     - The B1 compare in one cycle is about 2 ns, and the preset words and passes add about 21,000 flops.
+     - ``make syn-super`` gives +853 ps, ``make syn-ffe`` 363,068 cells at +321.6 ps and ``make syn-dfe`` 57,749 cells at +566.4 ps.
+     - ``make syn-super``, ``make syn-ffe``, ``make syn-dfe``

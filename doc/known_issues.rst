@@ -128,17 +128,13 @@ weaknesses found by probes and by reasoning.
        export guard of section 13.4 rejects it with the GAIN rule enabled
        (the reset value). With every rule disabled the trigger exports it
        as before.
-   * - Close comparisons
-     - ``adapt_30m_10g`` and ``adapt_30m_5g_noisy_ap`` pass with one pair
-       0.49 dB below the NumPy reference, inside the seed spread described
-       in section 2.
    * - Timing hold in TRAIN
-     - With ``PRESET_EN`` clear the schedule skips TDFE, and the timing
-       loop receives no update in TADP until the FFE anneal ends
-       (``(FFE_FLOOR - FFE_START) * ANNEAL`` strobes, 12,288 at the reset
-       values). In slave mode a frequency offset is not tracked in that time,
-       and the loop starts with the phase error it built up. With
-       ``PRESET_EN`` set the loop runs from the first TDFE strobe.
+     - The timing loop receives no update in TSET, TDFE and the FFE anneal
+       of TADP, after either start (Interface Specification, section 13.2).
+       At the reset values that is 20,736 strobes from the TSET entry after a
+       preset start and 12,544 after a cursor-only start. In slave mode a
+       frequency offset is not tracked in that time, and the loop starts with
+       the phase error it built up.
    * - Frequency error in slave training
      - A slave does not train with a lasting frequency error of more than
        about 0.1 ppm, because the phase word that follows the far-end signal
@@ -157,6 +153,38 @@ weaknesses found by probes and by reasoning.
        to the echo and NEXT as well, the same scenario trained at up to
        100 ppm. The 100 m 10G case was not run, and the design itself has
        not run the scenario.
+   * - Restart state
+     - A restart of training keeps the timing phase and the canceller state
+       of the failed attempt, so the next attempt can fall into the same
+       lock (Design Review, T8). The restart limit then ends the search with
+       the full-retrain request.
+   * - Second export after a flush in TRAIN
+     - After an export and a flush in TRAIN the DFE stays frozen, and the
+       preset start of the new attempt loads it, so a second export in the
+       same TRAIN can send the untrained preset (Design Review, T11). Not
+       tested.
+   * - Preset writes during a snapshot
+     - A preset word written in DATA abandons a running snapshot like any
+       other bus write, although presets are not checkpointed (Design
+       Review, T15). A host that writes presets often in DATA can keep the
+       banks from being refreshed. Not tested.
+   * - Guard status
+     - No register shows which pair failed which export guard rule, or the
+       restart count of the running TRAIN (Design Review, T17).
+   * - Cable class of the preset
+     - The block does not choose the preset. The adaptive tests write the
+       preset of the channel's own length, the pair average of the MMSE
+       equalizers of the same cable model, so the tests do not show how a
+       host finds the class of a real cable. A preset of the wrong class is
+       not detected by the guard: in the NumPy model the 30 m preset on the
+       55 m 10G channel exports with ``b1`` inside the window and ends at
+       39.6 to 41.1 dB instead of 43.8 to 44.6 dB.
+   * - Seed spread at 30 m and 55 m 10G
+     - In the NumPy model, data seed 4 leaves pair 1 of the 30 m and 55 m
+       10G cases 2 to 2.9 dB below the other seeds, with no symbol errors and
+       no guard failure. Its exported DFE lies 0.12 to 0.13 from the MMSE
+       precoder against 0.01 to 0.04 for the other seeds. The cause was not
+       found.
    * - DFE summing-point clamp in a flush cycle
      - ``dk_dfe`` masks the clamp of its summing point with the flush before
        the event register, so the clamp of a vector arriving in the flush
