@@ -86,6 +86,16 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
+   * - ``train_slave_budget_2g5``
+     - With 12 codes built up at -10 ppm on 100 m 2.5G in the full build the
+       link exports at TRAIN vector 37,888 with no restart, no guard failure
+       and no symbol error in DATA, but the phase error in TRAIN against the
+       lock point at the end of DATA reaches 19.0 codes on every pair. The
+       trained link tolerates 16 codes with the loop and updates stopped (32
+       codes fail), so the check fails. The partner's phase moved 10.1 codes
+       from the TRAIN start. The result is from the bit-exact model standing
+       in for the design, with the timing hold rule before the change to the
+       TADP hold below ``FFE_FLOOR``.
 
 3 Missed targets and open weaknesses
 ====================================

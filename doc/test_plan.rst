@@ -283,6 +283,16 @@ own tests.
        afterwards with the loop and every update stopped: the largest offset
        of a ladder from 8 to 256 codes at which, in both directions, every
        pair's slicer MSE stays below ``MSE_TARGET`` with no symbol error.
+   * - ``train_slave_budget_10g``, ``train_slave_budget_2g5``,
+       ``train_slave_drift_10g``, ``train_slave_drift_2g5``
+     - The same training and checks within the residual error budget of
+       section 13.2, with ``TIM_STEP`` written to ``KP_SHIFT`` 2,
+       ``KI_SHIFT`` 8 and ``KO_SHIFT`` 14. The budget tests build up 12
+       codes at 10 ppm on the partner's signal from the first TRAIN strobe
+       and then hold them (+10 ppm on 30 m 10G, -10 ppm on 100 m 2.5G). The
+       drift tests apply a lasting +0.1 ppm on 30 m 10G and -0.1 ppm on
+       100 m 2.5G. The largest phase move in TRAIN from the phase at its
+       start and the phase error against the lock point are figures.
    * - ``adapt_wander`` (``make test-long``)
      - Phase word peak, sampling-phase residual against the last slot before
        a 17 codes rms wander (at most a quarter of it) and the FFE centroid

@@ -276,7 +276,11 @@ constexpr uint16_t kRestartCnt       = 0x0E8;
 constexpr uint32_t kTrainCtrl        = DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_FFE_EN |
                                        DK_ADAPT_CTRL_DFE_EN | DK_ADAPT_CTRL_SCHED_EN | kPresetEn;
 constexpr uint32_t kTimStepSlave     = (2u << 16) | (8u << 8) | 2u;    // KO 2, KI 8, KP 2
+constexpr uint32_t kTimStepBudget    = (14u << 16) | (8u << 8) | 2u;   // KO 14, KI 8, KP 2
 constexpr double   kPpm              = 20.0;                           // Interface Specification, section 13.2
+constexpr double   kBudgetPpm        = 10.0;
+constexpr double   kBudgetCodes      = 12.0;
+constexpr double   kDriftPpm         = 0.1;
 constexpr int64_t  kPoll             = 1024;
 
 uint32_t ffe_preset_word(int p, int k) { return 0x400u * p + 0x1E0 + k; }
@@ -420,8 +424,15 @@ double tolerated_offset(Bench& b, const CaseFile& c) {
 // Echo and NEXT carry no frequency error. TRAIN ends a little after the
 // export, and DATA is kept short, so that the phase accumulated by the loop
 // stays inside the timing-loss limit at the reset TIM_LIMIT.
-void slave_train(Bench& b, int rate, double sign) {
-  const int length = 30;
+struct SlaveCase {
+  int length = 30;
+  double ppm = kPpm;
+  double limit = 0.0;  // codes, 0 for a lasting error
+  uint32_t tim_step = kTimStepSlave;
+};
+
+void slave_train(Bench& b, int rate, double sign, const SlaveCase& slave = SlaveCase{}) {
+  const int length = slave.length;
   const CaseFile c = load_case(b, length, rate);
   bring_up(b, rate);
   use_channel(b, c, false);
@@ -429,10 +440,10 @@ void slave_train(Bench& b, int rate, double sign) {
   b.coef_load(preset.words);
   b.in.master = false;
 
-  b.write(reg::kTimStep, kTimStepSlave);
+  b.write(reg::kTimStep, slave.tim_step);
   b.write(reg::kCommit, 1);
   b.run(8);
-  b.expect_read(reg::kTimStepLive, kTimStepSlave, "TIM_STEP_LIVE after the commit");
+  b.expect_read(reg::kTimStepLive, slave.tim_step, "TIM_STEP_LIVE after the commit");
   b.write(reg::kCtrl, reg::kCtrlTim);
   b.write(DK_REG_ADAPT_CTRL, kTrainCtrl | (preset.pc ? kFfePc : 0));
 
@@ -451,9 +462,11 @@ void slave_train(Bench& b, int rate, double sign) {
   // TRAIN, the partner's signal drifting from the first strobe
   AfeConfig& cfg = b.afe->config();
   cfg.freq_far_only = true;
-  cfg.freq_error = sign * kPpm * 1e-6 * 1024.0;
+  cfg.freq_error = sign * slave.ppm * 1e-6 * 1024.0;
   cfg.freq_start = b.afe->symbols(0);
-  b.figure("freq_error", sign * kPpm, "ppm");
+  cfg.freq_limit = slave.limit;
+  b.figure("freq_error", sign * slave.ppm, "ppm");
+  if (slave.limit > 0.0) b.figure("freq_limit", slave.limit, "codes");
   b.partner.set_mode(PartnerMode::kPam2);
   b.set_mode(kTrain);
   const int64_t train_first = b.adc_vectors;
@@ -564,6 +577,12 @@ TB_TEST(canc_track_rate_2g5) { track_rate(b, k2G5); }
 
 TB_TEST(train_slave_freq_10g) { slave_train(b, k10G, 1.0); }
 TB_TEST(train_slave_freq_2g5) { slave_train(b, k2G5, -1.0); }
+
+// residual error inside the budget of section 13.2
+TB_TEST(train_slave_budget_10g) { slave_train(b, k10G, 1.0, {30, kBudgetPpm, kBudgetCodes, kTimStepBudget}); }
+TB_TEST(train_slave_budget_2g5) { slave_train(b, k2G5, -1.0, {100, kBudgetPpm, kBudgetCodes, kTimStepBudget}); }
+TB_TEST(train_slave_drift_10g) { slave_train(b, k10G, 1.0, {30, kDriftPpm, 0.0, kTimStepBudget}); }
+TB_TEST(train_slave_drift_2g5) { slave_train(b, k2G5, -1.0, {100, kDriftPpm, 0.0, kTimStepBudget}); }
 
 TB_TEST(canc_track_step_10g) { track_step(b, k10G); }
 TB_TEST(canc_track_step_5g) { track_step(b, k5G); }

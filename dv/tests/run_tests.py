@@ -156,6 +156,10 @@ def test_list(long_run=False):
     # training from reset as a timing slave with the residual frequency error
     for rate in ("10g", "2g5"):
         add(f"train_slave_freq_{rate}", seed=34, timeout=1200)
+    # the same inside the budget: 12 codes built up at 10 ppm and held, and a lasting 0.1 ppm
+    for name in ("budget", "drift"):
+        for rate in ("10g", "2g5"):
+            add(f"train_slave_{name}_{rate}", seed=34, timeout=1200)
     return tests
 
 
