@@ -93,9 +93,9 @@ list is the authority, and this section groups its entries.
        lock point at the end of DATA reaches 19.0 codes on every pair. The
        trained link tolerates 16 codes with the loop and updates stopped (32
        codes fail), so the check fails. The partner's phase moved 10.1 codes
-       from the TRAIN start. The result is from the bit-exact model standing
-       in for the design, with the timing hold rule before the change to the
-       TADP hold below ``FFE_FLOOR``.
+       from the TRAIN start. The design and the bit-exact model agree, with
+       the timing hold rule before the change to the TADP hold below
+       ``FFE_FLOOR``.
 
 3 Missed targets and open weaknesses
 ====================================
