@@ -50,16 +50,15 @@ list is the authority, and this section groups its entries.
    * - Tests
      - Reason
    * - ``adapt_timing``, ``adapt_wander``
-     - With ``PRESET_EN`` set the schedule runs the timing loop from the
-       TDFE entry (Interface Specification, section 13.2). At the loop
-       shifts given there, pair 3 of the 30 m 10G channel settles at phase
-       -103 codes, outside the NumPy table of -64 to 64 codes, at 27.0 dB,
-       and pairs 0 to 2 settle at 10 to 16 codes, 4.7 to 5.8 dB below the
-       table. The design and the bit-exact model agree. The NumPy reference
-       runs at fixed phases and does not model the loop. ``adapt_wander``
-       (``make test-long``) fails for the same reason in the bit-exact model:
-       the phase word of pair 3 moves 131 codes against a bound of 128. It
-       was not run on the design.
+     - With the timing loop held in TDFE and during the anneal (Interface
+       Specification, section 13.2) and the loop shifts given there, pair 0
+       of the 30 m 10G channel settles 0.60 dB below the NumPy reference at
+       its settled phase (48.38 against 48.98 dB). The design and the
+       bit-exact model agree. The NumPy reference runs at fixed phases and
+       does not model the loop. ``adapt_wander`` (``make test-long``) failed
+       in the bit-exact model with the loop released from the TDFE entry
+       (the phase word of pair 3 moved 131 codes against a bound of 128) and
+       has not been run again with the present hold.
    * - ``adapt_100m_10g`` (``make test-long``)
      - On data seed 5 the export guard rejects the first set at 100 m 10G,
        although every pair has its FFE main tap at the cursor and ``b1``
@@ -75,9 +74,12 @@ list is the authority, and this section groups its entries.
        One NumPy seed ends at 41.48 dB on that pair, while the design's seeds
        span less than 0.1 dB. The run of ``make test`` length passes.
    * - ``train_slave_freq_10g``, ``train_slave_freq_2g5``
-     - Training from reset with the preset start as a timing slave, with the
-       loop settings and the 20 ppm of the Interface Specification, section
-       13.2, does not export in the bit-exact model. The phase words run
+     - Training from reset with the preset start as a timing slave with a
+       lasting 20 ppm, far beyond the residual error budget of the Interface
+       Specification, section 13.2, does not export in the bit-exact model
+       (run with the loop released from the TDFE entry). The tests
+       ``train_slave_budget_*`` and ``train_slave_drift_*`` at the budget
+       pass. The phase words run
        about 520,000 codes in TRAIN and the MSE of pair 3 diverges at 10G.
        The same happens at 2 to 10 ppm, and at 10G with ``KP_SHIFT`` 0 and
        at 0 ppm. Only 2.5G at 0 ppm passes. With echo and NEXT removed from
@@ -86,16 +88,6 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
-   * - ``train_slave_budget_2g5``
-     - With 12 codes built up at -10 ppm on 100 m 2.5G in the full build the
-       link exports at TRAIN vector 37,888 with no restart, no guard failure
-       and no symbol error in DATA, but the phase error in TRAIN against the
-       lock point at the end of DATA reaches 19.0 codes on every pair. The
-       trained link tolerates 16 codes with the loop and updates stopped (32
-       codes fail), so the check fails. The partner's phase moved 10.1 codes
-       from the TRAIN start. The design and the bit-exact model agree, with
-       the timing hold rule before the change to the TADP hold below
-       ``FFE_FLOOR``.
 
 3 Missed targets and open weaknesses
 ====================================

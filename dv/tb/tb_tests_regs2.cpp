@@ -90,8 +90,9 @@ static void sched_phases(Bench& b) {
   expect_entry(b, quiet, kPhQset, -1, entry + hold, "QSET");
   expect_entry(b, quiet, kPhQcan, -1, entry + hold + qset, "QCAN");
 
-  // TRAIN with SCHED_EN set: TSET, TDFE, then TADP with the shift stepping to FFE_FLOOR
-  b.write(sreg::kAdaptCtrl, sreg::kSchedEn);
+  // TRAIN with SCHED_EN set: TSET, TDFE, then TADP with the shift stepping to
+  // FFE_FLOOR. TDFE follows TSET only with PRESET_EN set.
+  b.write(sreg::kAdaptCtrl, sreg::kSchedEn | reg::kPresetEn);
   b.set_mode(kTrain);
   b.run_strobes(1);
   entry = static_cast<int64_t>(b.strobes);
