@@ -16,17 +16,20 @@ is not built.
      - Effect
    * - Layout (``make pnr``)
      - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
-       ``make gl-reset-<unit>`` checks a unit netlist out of reset. Only
-       ``dk_slicer``, ``dk_rxcond`` and ``dk_ckpt`` have been laid out and
-       checked (README, Layout). ``dk_dfe``, ``dk_timing``, ``dk_regs``,
-       ``dk_super``, ``dk_echo``, ``dk_next`` and the precoder pair
-       ``dk_thp_pair`` have a layout size but have not been run. The last
-       three are laid out with fewer taps, and ``dk_next`` with one of its
-       three cancellers, because three cancellers of 8 taps, the fewest the
-       round robin allows, synthesize to 87,742 cells. Their fan-out paths
-       are shorter than at full size. ``dk_ffe`` has no layout size, because
-       its tap count is not a parameter of the RTL yet. The whole block is
-       not laid out.
+       ``make gl-reset-<unit>`` checks a unit netlist out of reset.
+       ``dk_rxcond``, ``dk_slicer``, ``dk_timing`` and ``dk_regs`` are laid
+       out from the RTL of this release with positive slack at both corners,
+       no DRC and no unrouted net (README, Layout). ``dk_ckpt`` stopped in
+       the clock tree step at the flow's limit on hold buffers, with
+       -91.2 ps of hold slack left after 1,322 buffers. ``dk_super``,
+       ``dk_echo``, ``dk_next`` and ``dk_thp_pair`` had not finished, and
+       ``dk_dfe`` (57,749 cells, about 18 GB) was not started. The
+       cancellers and the precoder pair are laid out with fewer taps, and
+       ``dk_next`` with one of its three cancellers, because three
+       cancellers of 8 taps, the fewest the round robin allows, synthesize
+       to 87,742 cells. Their fan-out paths are shorter than at full size.
+       ``dk_ffe`` has no layout size, because its tap count is not a
+       parameter of the RTL yet. The whole block is not laid out.
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the

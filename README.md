@@ -69,6 +69,13 @@ Built in this release:
   QUIET, TRAIN and DATA, equalizer initialization, and the export of the DFE
   taps as the partner's precoder coefficients on a valid/ready stream with
   abort on a mode change.
+- Training: a start from FFE and DFE presets that the host writes for the
+  cable class over the coefficient window, a DFE-first phase (TDFE) with the
+  FFE held, a fixed preconditioner on the FFE update for the 100 m classes,
+  and an export guard (cursor gain, main FFE tap, first DFE tap) that
+  restarts training on a wrong lock and raises the full-retrain request
+  after a programmed number of restarts. The register reset values train
+  every channel case of both builds.
 - Timing: symbol strobe for every rate, Mueller-Muller detectors on unfolded
   values, a common second-order loop with per-pair offsets, circular phase
   words and timing-loss detection.
@@ -87,7 +94,7 @@ Built in this release:
 - Unit boundaries: every signal from one unit to another leaves its unit
   from a register, so each unit is timed and laid out on its own.
 
-Not built: the layout of most units (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe`, `dk_dfe`, `dk_super` and `dk_ckpt`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -123,6 +130,7 @@ prints its wall and CPU time at the end.
 | `make pnr` | Layout of every unit that has a layout size, one after the other, and the layout summary |
 | `make pnr-<unit>` | Layout of one unit and its summary line |
 | `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
+| `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
 One run of `.ci/run` on a clean clone of this release, on an 8-core machine
 with an empty HOME, took 46 min 20 s of wall time and 196.9 CPU minutes (user
@@ -317,24 +325,39 @@ delays equal the 500 ps budgets of the synthesis tables above.
 From the same flow, `dk_next` with three 8-tap cancellers gave 87,742 cells
 at +536 ps and `dk_thp_pair` with 8 taps 56,194 cells at +292 ps.
 
-The table below lists the units laid out in this release (full build, slack
-in ps, area in um2 of standard cells and macros). `make gl-reset-<unit>`
-passed on the routed netlist of each.
+The table below lists the units laid out from the RTL of this release
+(full build, slack in ps, area in um2 of standard cells and macros).
+`make gl-reset-<unit>` passed on the routed netlist of each.
 
 | Unit | Size | Cells | Area | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Make target |
 |------|------|-------|------|--------|--------|--------|--------|-----|----------|-------------|
 | `dk_rxcond` | one pair | 7,411 | 930.0 | +164.5 | +14.2 | +1,167.9 | +7.4 | 0 | 0 | `make pnr-rxcond` |
-| `dk_ckpt` | whole, two macros | 4,278 | 7,249.5 | +323.7 | +60.1 | +942.1 | +8.1 | 0 | 0 | `make pnr-ckpt` |
-| `dk_slicer` | one pair | 5,241 | 648.9 | +146.6 | +19.0 | +872.1 | +14.4 | 0 | 0 | `make pnr-slicer` |
+| `dk_slicer` | one pair | 5,060 | 634.8 | +910.8 | +8.3 | +1,769.8 | +4.6 | 0 | 0 | `make pnr-slicer` |
+| `dk_timing` | whole | 42,814 | 5,041.7 | +65.1 | +64.8 | +1,174.0 | +29.1 | 0 | 0 | `make pnr-timing` |
+| `dk_regs` | whole | 13,288 | 1,737.8 | +1,018.6 | +51.0 | +1,508.0 | +20.3 | 0 | 0 | `make pnr-regs` |
 
-These three layouts were made from the RTL before every inter-unit signal
-left its unit from a register. `dk_slicer` (its margin output moved to
-`dk_regs`) and `dk_ckpt` (its bus request and events are now registered)
-have changed since and have not been laid out again. The worst setup path
-of `dk_rxcond` runs from `cfg_i` to the DC loop accumulator. That of
-`dk_slicer` ran from `cfg_i` (MSE target) through the margin subtraction to
-the unregistered `margin_o`, which the current RTL no longer has.
+The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
+accumulator.
 
-`dk_dfe`, `dk_timing`, `dk_regs`, `dk_super`, `dk_echo`, `dk_next` and
-`dk_thp_pair` have a layout size but have not been laid out yet. `dk_ffe`
-has no layout size.
+`dk_ckpt` did not complete. Its clock tree repair stopped at the flow's
+limit on inserted buffers: 316 endpoints had hold violations of up to
+-314.7 ps before repair, mostly the registers that take the APB request
+and the snapshot code straight from the ports, and -91.2 ps remained after
+1,322 hold buffers. The macros deepen the clock tree, while the SDC's
+minimum input delays carry no clock latency. An earlier layout of the unit,
+before its bus request left from a register, passed with +60.1 ps of hold
+slack.
+
+`dk_super`, `dk_echo`, `dk_next` and `dk_thp_pair` were started and had not
+finished when this release was made. `dk_dfe` has a layout size and was not
+started, because at 57,749 cells it needs about 18 GB. `dk_ffe` has no
+layout size.
+
+`make gl-top` runs top-level tests with unit netlists in place of their RTL
+(`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
+`dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer`, or its
+synthesized netlist where there is no layout, turns the ASAP7 cells into
+logic with the cell functions of the Liberty files, wraps it in the RTL port
+list and builds the full-build harness, which compares every output with the
+bit-exact model as in `make test`. It runs `data_30m_10g` and
+`ffe_divergence` by default.
