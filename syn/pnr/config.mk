@@ -71,6 +71,13 @@ export CORE_UTILIZATION     = 15
 export HOLD_SLACK_MARGIN    = 20
 endif
 
+# The supervisor reads the DFE taps of every pair, so its 4,105 ports need a
+# die perimeter of about 394 um, four times that of a square core at the
+# usual utilization for its cells.
+ifeq ($(UNIT),super)
+export CORE_UTILIZATION     = 10
+endif
+
 # ============================================================================
 # Reports
 # ============================================================================
