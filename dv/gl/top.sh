@@ -6,7 +6,7 @@
 # Usage: dv/gl/top.sh [test ...]
 # Takes the routed netlist of each unit of GL_UNITS from syn/pnr.sh (in
 # PNR_DIR), or else its synthesized netlist from syn/run_unit.sh (in
-# SYN_DIR), turns its ASAP7 cells into logic with the cell functions of the
+# SYN_ROOT/<unit>), turns its ASAP7 cells into logic with the cell functions of the
 # Liberty files, wraps it in the RTL port list of the unit and builds the
 # full-build harness with these units as netlists and the rest as RTL. Then
 # it runs the given tests (default GL_TESTS), each compared with the model as
@@ -41,7 +41,7 @@ done
 cp "$repo/rtl/dk_dsp.f" "$build/dk_dsp.f"
 for unit in "${units[@]}"; do
   pnr=${PNR_DIR:-$tmp/dk_pnr}/$unit/results/asap7/dk_$unit/base/6_final.v
-  syn=${SYN_DIR:-$tmp/dk_syn/$unit}/results/asap7/dk_${unit}_ap0/base/1_2_yosys.v
+  syn=${SYN_ROOT:-$tmp/dk_syn}/$unit/results/asap7/dk_${unit}_ap0/base/1_2_yosys.v
   netlist=""
   for candidate in "$pnr" "$syn"; do
     if [[ -f $candidate ]]; then
