@@ -184,6 +184,13 @@ weaknesses found by probes and by reasoning.
        not detected by the guard: in the NumPy model the 30 m preset on the
        55 m 10G channel exports with ``b1`` inside the window and ends at
        39.6 to 41.1 dB instead of 43.8 to 44.6 dB.
+   * - Five-seed runs of the adaptive tests
+     - ``make test-long`` runs every noise-free adaptive case over five data
+       seeds against the five-seed NumPy reference. It was run on the
+       bit-exact model standing in for the design, before the review fixes
+       of the Design Review, section 8 (first FFE step, TDFE only with
+       presets, B1 arming, the longer gain block, the timing hold), and not
+       on the design. ``make test`` runs one seed per case on the design.
    * - Seed spread at 30 m and 55 m 10G
      - In the NumPy model, data seed 4 leaves pair 1 of the 30 m and 55 m
        10G cases 2 to 2.9 dB below the other seeds, with no symbol errors and

@@ -152,26 +152,34 @@ requirements, each with the make target that measured it. The SNR figures are
 the range over the four pairs. For the fixed-coefficient tests the reference
 is the double-precision NumPy model of the same data path
 (`dv/py/ref_model.py`); for the adaptive tests it is the NumPy model of the
-same adaptive algorithm (`dv/py/adapt_model.py`), run from zero coefficients
-through the same schedule on the same channel.
+same adaptive algorithm (`dv/py/adapt_model.py`), run from the same presets
+through the same schedule on the same channel. Every adaptive test writes
+only the adaptation enables and the presets of its channel's length class
+(`dv/tests/cases/presets.txt`) and leaves every other register at its reset
+value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
 | Latency, ADC port to PCS port, 10G (`latency_10g`) | 20 clocks | at most 28 | `make test` |
 | Fixed coefficients: largest SNR gap to the reference, all 30 DATA tests | 0.21 dB below | at most 0.5 dB | `make test` |
 | Fixed coefficients: echo and NEXT residual below the echo, noise-free 100 m, all rates (`canc_rates`) | 61.7 to 65.3 dB | at least 45 dB | `make test` |
-| Adapted from zero, 30 m 10G, noise-free and AWGN (`adapt_30m_10g`) | 42.81 to 44.48 dB, gap -0.43 to +0.27 dB | within 0.5 dB | `make test` |
-| Adapted from zero, 30 m 5G, 55 m 5G and 2.5G, 30 m 2.5G with AWGN, full build | gap -0.24 to +0.37 dB, no symbol errors | within 0.5 dB | `make test` (55 m 5G), `make test-long` |
-| Adapted from zero, 30 m 2.5G, noise-free | one pair 0.56 dB above the reference | within 0.5 dB | `make test-long` (known failure) |
-| Adapted from zero, 55 m 10G | one pair 0.79 dB below (noise-free), 0.62 dB (AWGN) | within 0.5 dB | `make test-long` (known failure) |
-| Adapted from zero, 100 m 10G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test-long` (known failure) |
-| Adapted from zero, 100 m 5G, noise-free | 29.03 to 34.13 dB, gap -0.05 to +0.51 dB, symbol errors on two pairs | within 0.5 dB, no errors | `make test-long` (known failure) |
-| Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.56 to 43.77 dB, gap -0.32 dB or better | within 0.5 dB | `make test` |
-| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | settled within 1 code of the trained phase, gap -0.53 to 0.00 dB | within 0.5 dB | `make test` (known failure) |
-| Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G (`adapt_100m_2g5`) | 51.3 dB | at least 45 dB | `make test` |
-| Same, with impulse bursts during adaptation (`adapt_impulse`) | 50.8 dB | at least 45 dB | `make test` |
-| Canceller drift on a channel whose FFE response is negative relative to its cursor, one million DATA vectors (`adapt_drift`) | residual rose from 49.1 to 51.5 dB to 53.3 to 57.5 dB, SNR held | residual not 1 dB lower, SNR not 0.5 dB lower | `make test-long` |
-| Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms, FFE centroid unmoved | at most 25 % of the wander | `make test-long` |
+| Trained from reset with the presets and the register reset values, 100 m 10G, noise-free (`adapt_100m_10g`) | 31.75 to 34.09 dB, gap -0.28 to -0.08 dB, no symbol errors, export at TRAIN vector 37,962, no guard failure | within 0.5 dB, no errors | `make test` |
+| Same, 100 m 10G with AWGN (`adapt_100m_10g_noisy`) | 28.73 to 30.87 dB, gap -0.15 to +0.06 dB (145 symbol errors, as the case is designed for about 30 dB) | within 0.5 dB | `make test` |
+| Same, 55 m 5G, noise-free and AWGN (`adapt_55m_5g`) | 45.97 to 47.42 dB, gap -0.21 to 0.00 dB, no symbol errors | within 0.5 dB | `make test` |
+| Same, 30 m 2.5G, noise-free and AWGN (`adapt_30m_2g5`) | 50.58 to 51.16 dB, gap -0.21 to -0.01 dB, no symbol errors | within 0.5 dB | `make test` |
+| Five data seeds per noise-free case, every length and rate (`make test-long`) | run on the bit-exact model only, before the review fixes of the Design Review, section 8: worst pair at 100 m 10G 31.92 dB (mean 31.95 dB), 100 m 5G ap 40.45 dB (40.49 dB), 30 m 2.5G 50.86 dB; the design was not run over five seeds (Known Issues) | within 0.5 dB | `make test-long` |
+| Steady-state SNR estimate, every adaptive test above | standard deviation at most 0.04 dB, drift when the older half of the window is dropped at most 0.10 dB | under 0.1 dB | `make test` |
+| Echo and NEXT residual with adapted coefficients, noise-free 100 m 10G (`adapt_100m_10g`) | 50.9 to 53.6 dB | at least 45 dB | `make test` |
+| Same, with impulse bursts during training (`adapt_impulse`) | 57.2 to 59.1 dB, SNR gap -0.26 dB or better | at least 45 dB | `make test` |
+| Wrong lock (one-symbol-late preset, 55 m 10G) rejected by the export guard (`adapt_guard_late`) | no export, 3 restarts, then the full-retrain request; FFE main tap 7, `b1` 0.95 to 0.97 | never exported | `make test` |
+| Training limit restarts and stop (`adapt_train_limit`, full and ap) | 3 restarts at exactly `T_SETTLE + 256 * TRAIN_LIMIT` strobes apart, then the full-retrain request | as the Interface Specification, section 13.5 | `make test` |
+| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.14 to 48.38 dB, gap -0.81 to -0.54 dB at the settled phase | within 0.5 dB | `make test` (known failure) |
+| Canceller tracking time constant in DATA at the reset `CANC_D` 13 (`canc_track_rate_10g`, `canc_track_rate_5g_ap`) | 596,000 to 653,000 symbols at 10G, 834,000 to 911,000 at 5G ap | within 25 % of the Interface Specification, section 12.4 | `make test` |
+| Canceller return after a 1 dB echo step and a slow echo drift in DATA, every rate of both builds (`canc_track_step_*`, `canc_track_drift_*`) | residual back to at least 45 dB below the echo after 541,000 to 672,000 symbols for the step and 319,000 to 455,000 after the drift, at `CANC_D` 10 | at least 45 dB, SNR within 0.5 dB | `make test-long` |
+| Slave training within the residual frequency error budget, 10G and 2.5G (`train_slave_budget_*`, `train_slave_drift_*`) | export, no symbol errors; largest phase error in TRAIN 11.0 codes at 10G | as the Interface Specification, section 13.2 | `make test` |
+| Slave training with a lasting 20 ppm (`train_slave_freq_*`) | no export | beyond the budget | `make test` (known failure) |
+| Canceller drift on a channel whose FFE response is negative relative to its cursor, one million DATA vectors (`adapt_drift`) | residual rose from 49.1 to 51.5 dB to 53.3 to 57.5 dB, SNR held (measured before the training redesign) | residual not 1 dB lower, SNR not 0.5 dB lower | `make test-long` |
+| Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms before the training redesign; with the presets the bit-exact model failed its 128-code bound (Known Issues) | at most 25 % of the wander | `make test-long` (known failure) |
 | Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.046 dB full and ap | test limit 0.1 dB | `make test-thp` |
 | Timing loop end offset from the channel's sampling phase (`tim_converge`, `tim_converge_slave`) | at most 0.13 codes | at most 2 codes | `make test` |
 | Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % |
@@ -185,11 +193,10 @@ The table below gives the same adaptive measurements in the ap build.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
-| Adapted from zero, 30 m 5G and 2.5G, 55 m 2.5G, 55 m 5G with AWGN | gap -0.46 to +0.22 dB, no symbol errors | within 0.5 dB | `make test` (30 m 5G), `make test-long` |
-| Adapted from zero, 55 m 5G, noise-free | one pair 0.60 dB below | within 0.5 dB | `make test-long` (known failure) |
-| Adapted from zero, 100 m 5G | no export: blind training does not converge, also in the NumPy model | within 0.5 dB | `make test-long` (known failure) |
-| Adapted from zero, 100 m 2.5G, noise-free and AWGN | 42.26 to 43.88 dB, gap -0.20 dB or better | within 0.5 dB | `make test` |
-| Echo and NEXT residual with adapted coefficients, noise-free 100 m 2.5G | 50.9 dB | at least 45 dB | `make test` |
+| Trained from reset with the presets and the register reset values, 100 m 5G, noise-free and AWGN (`adapt_100m_5g_ap`) | 38.85 to 41.22 dB, gap -0.22 to -0.03 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
+| Same, 100 m 2.5G, noise-free and AWGN (`adapt_100m_2g5_ap`) | 43.90 to 45.37 dB, gap -0.20 to -0.03 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
+| Echo and NEXT residual with adapted coefficients, noise-free 100 m 5G and 2.5G | 55.4 to 58.2 dB | at least 45 dB | `make test` |
+| Same, with impulse bursts during training (`adapt_impulse_ap`) | 55.4 to 58.3 dB | at least 45 dB | `make test` |
 
 
 The table below lists synthesis and slow-corner timing at 2.5 ns, full
