@@ -49,6 +49,15 @@ configuration, the MSE and the guard measures, and must reach an export, a
 guard failure, a restart, a stop and both starts. Every output is compared
 with the model every cycle.
 
+Gate-level runs sit outside CI. ``make gl-reset-<unit>`` starts a unit
+netlist from X in Icarus and checks its control outputs out of reset.
+``make gl-top`` builds the full-build harness with the routed or synthesized
+netlists of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_timing``,
+``dk_rxcond`` and ``dk_slicer`` in place of their RTL and runs
+``data_30m_10g`` and ``ffe_divergence`` against the model as usual. A copy
+of the slicer netlist with one decision bit inverted on one condition failed
+``data_30m_10g`` at cycle 8,793, so the netlists are in the compared path.
+
 2 Test list
 ===========
 
@@ -437,7 +446,11 @@ own tests.
 ``rtl/`` and runs the test the row names. The rows are deliberate test bugs,
 never a switch in the design. They were drawn by ``dv/mutants/draw.sh`` (half
 from control logic) before any run, 37 rows over the eleven units, of which
-36 remain (a row leaves the table when its line is gone). A row is
+36 remain (a row leaves the table when its line is gone). Five rows were
+written by hand for the training redesign: the preconditioner and the gain
+measure (``ffe-004``, ``dfe-004``, against ``make test-eq``) and the TDFE
+exit, the export guard and the restart limit (``super-008`` to
+``super-010``, against ``make test-sched``), 41 rows in all. A row is
 killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
