@@ -17,12 +17,12 @@ is not built.
    * - Layout (``make pnr``)
      - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
        ``make gl-reset-<unit>`` checks a unit netlist out of reset.
-       ``dk_rxcond``, ``dk_slicer``, ``dk_timing`` and ``dk_regs`` are laid
-       out from the RTL of this release with positive slack at both corners,
+       ``dk_rxcond``, ``dk_slicer``, ``dk_timing``, ``dk_regs`` and
+       ``dk_echo`` (8 taps) are laid out from the RTL of this release with positive slack at both corners,
        no DRC and no unrouted net (README, Layout). ``dk_ckpt`` stopped in
        the clock tree step at the flow's limit on hold buffers, with
        -91.2 ps of hold slack left after 1,322 buffers. ``dk_super``,
-       ``dk_echo``, ``dk_next`` and ``dk_thp_pair`` had not finished, and
+       ``dk_next`` and ``dk_thp_pair`` had not finished, and
        ``dk_dfe`` (57,749 cells, about 18 GB) was not started. The
        cancellers and the precoder pair are laid out with fewer taps, and
        ``dk_next`` with one of its three cancellers, because three

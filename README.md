@@ -342,6 +342,7 @@ The table below lists the units laid out from the RTL of this release
 | `dk_slicer` | one pair | 5,060 | 634.8 | +910.8 | +8.3 | +1,769.8 | +4.6 | 0 | 0 | `make pnr-slicer` |
 | `dk_timing` | whole | 42,814 | 5,041.7 | +65.1 | +64.8 | +1,174.0 | +29.1 | 0 | 0 | `make pnr-timing` |
 | `dk_regs` | whole | 13,288 | 1,737.8 | +1,018.6 | +51.0 | +1,508.0 | +20.3 | 0 | 0 | `make pnr-regs` |
+| `dk_echo` | one pair, 8 taps | 36,715 | 4,676.1 | +221.7 | +49.2 | +1,191.0 | +13.9 | 0 | 0 | `make pnr-echo` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
 accumulator.
@@ -355,8 +356,10 @@ minimum input delays carry no clock latency. An earlier layout of the unit,
 before its bus request left from a register, passed with +60.1 ps of hold
 slack.
 
-`dk_super`, `dk_echo`, `dk_next` and `dk_thp_pair` were started and had not
-finished when this release was made. `dk_dfe` has a layout size and was not
+`dk_super`, `dk_next` and `dk_thp_pair` were started and had not finished
+when this release was made. The first run of `dk_super` stopped at pin
+placement, because its 4,105 ports did not fit the perimeter of a core at
+the usual utilization, and it was started again on a larger core. `dk_dfe` has a layout size and was not
 started, because at 57,749 cells it needs about 18 GB. `dk_ffe` has no
 layout size.
 
