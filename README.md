@@ -370,4 +370,7 @@ synthesized netlist where there is no layout, turns the ASAP7 cells into
 logic with the cell functions of the Liberty files, wraps it in the RTL port
 list and builds the full-build harness, which compares every output with the
 bit-exact model as in `make test`. It runs `data_30m_10g` and
-`ffe_divergence` by default.
+`ffe_divergence` by default. Both passed with the routed netlists of
+`dk_regs`, `dk_timing`, `dk_rxcond` and `dk_slicer` and the synthesized
+netlists of `dk_super` and `dk_ckpt` of this release. The datapath units
+have not run a test at their layout sizes.
