@@ -310,15 +310,15 @@ weaknesses found by probes and by reasoning.
        ``dk_echo``, ``dk_next``, the whole ``dk_thp``, ``dk_ckpt``,
        ``dk_super`` and ``dk_regs`` have figures.
    * - CI time
-     - ``.ci/run`` on a clean clone took 46 min 20 s of wall time on an
-       8-core machine, against a budget of 30 minutes, and 196.9 CPU minutes
-       against a budget of 200. The harness builds with coverage compile a
-       few very large generated files one core each, and the suite shares
-       the cores with the mutant table (76.5 CPU minutes for 36 rows). On a
-       2-core machine the run would take at least 100 minutes, close to the
-       120-minute limit of a landing. The coverage figures of that run
-       predate three directed tests, whose data were joined afterwards (Test
-       Plan, section 5).
+     - ``.ci/run`` on a clean clone took 47 min 44 s of wall time on an
+       8-core machine, against a budget of 30 minutes, and 151.2 CPU minutes
+       with 24 mutant rows skipped. With the whole mutant table (98.6 CPU
+       minutes alone) a run takes about 210 CPU minutes, over the budget of
+       200. The harness builds with coverage compile a few very large
+       generated files one core each, the 10G adaptive tests train for
+       120,000 vectors, and the suite shares the cores with the mutant
+       table. On a 2-core machine the run would take about 110 minutes,
+       close to the 120-minute limit of a landing.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

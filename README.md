@@ -133,17 +133,22 @@ prints its wall and CPU time at the end.
 | `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
 One run of `.ci/run` on a clean clone of this release, on an 8-core machine
-with an empty HOME, took 46 min 20 s of wall time and 196.9 CPU minutes (user
-plus system, as it prints at its end), against a budget of 30 minutes and
-200 CPU minutes (see `doc/known_issues.rst`). The table below gives the
-measured parts of it.
+with an empty HOME and two layout runs beside it, took 47 min 44 s of wall
+time and 151.2 CPU minutes (user plus system, as it prints at its end),
+against a budget of 30 minutes and 200 CPU minutes (see
+`doc/known_issues.rst`). In that run the mutant table skipped 24 rows,
+because the test that five of them named had moved to `make test-long` and
+its baseline call failed for all. After the table was fixed, `make mutants`
+ran alone in the same clone in 21 min 13 s and 98.6 CPU minutes, and the
+five retargeted rows once more, so a whole run takes about 210 CPU minutes.
+The table below gives the measured parts.
 
 | Stage | Make target | Figure |
 |-------|-------------|--------|
-| Top-level tests on the coverage harnesses, 179 tests | `make coverage` | 54.7 CPU min, 178 passed, 1 known failure |
+| Top-level tests on the coverage harnesses, 193 tests | `make coverage` | 66.9 CPU min, 190 passed, 3 known failures |
 | Proofs and their testbenches | `make formal` | 6 of 6 passed |
-| Mutant table, 36 rows | `make mutants` | 76.5 CPU min, 33 killed, 2 equivalent, 1 waived |
-| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.6 % of branches, 41 of 41 cover points with the data of three directed tests added after the run (Test Plan, section 5) |
+| Mutant table, 41 rows | `make mutants` | 98.6 CPU min, 38 killed, 2 equivalent, 1 waived, 0 survived |
+| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.4 % of branches, 45 of 45 cover points |
 
 ## Measured results
 
