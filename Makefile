@@ -112,6 +112,9 @@ pnr-%:
 gl-reset-%:
 	bash dv/gl/run.sh $*
 
+gl-unit-%:
+	bash dv/gl/unit.sh $*
+
 gl-top:
 	bash dv/gl/top.sh
 
