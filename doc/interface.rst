@@ -795,7 +795,7 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    ======  =================  ======  ===========  ================================================
    Offset  Name               Access  Reset        Fields
    ======  =================  ======  ===========  ================================================
-   0x000   ID                 RO      0x444B0100   Block identifier
+   0x000   ID                 RO      0x444B0100   [7:0] minor version, [15:8] major version, [31:16] block code 0x444B
    0x004   BUILD              RO      build        [0] ap build, [15:8] NEXT taps, [31:16] echo taps
    0x008   STATUS             RO      rate         [1:0] rate, [3:2] mode, [7:4] precoder set ready per pair, [8] full-retrain request
    0x00C   CTRL               RW      0x00000000   [0] AGC_EN, [1] DC_EN, [2] BLW_EN, [3] TIM_EN

@@ -160,6 +160,15 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
  * Fields
  * ============================================================================ */
 
+/* ID */
+#define DK_ID_MINOR_SHIFT         0u
+#define DK_ID_MINOR_MASK          0x000000FFu
+#define DK_ID_MAJOR_SHIFT         8u
+#define DK_ID_MAJOR_MASK          0x0000FF00u
+#define DK_ID_CODE_SHIFT          16u
+#define DK_ID_CODE_MASK           0xFFFF0000u
+#define DK_ID_CODE                0x444Bu
+
 /* BUILD */
 #define DK_BUILD_AP_SHIFT         0u
 #define DK_BUILD_AP_MASK          0x00000001u

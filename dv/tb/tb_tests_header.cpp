@@ -149,6 +149,8 @@ TB_TEST(header_check) {
       HDR(DK_RST_IRQ_ENABLE, 0),                      HDR(DK_RST_COUNTER, 0),
       HDR(DK_RST_PAIR_MSE, 0),                        HDR(DK_RST_PAIR_SNR_MARGIN, 0xD9A),
       HDR(DK_RST_PAIR_PHASE, 0),                      HDR(DK_BUILD_AP_MASK, 0x1),
+      HDR(DK_ID_MINOR_MASK, 0xFF),                    HDR(DK_ID_MAJOR_MASK, 0xFF00),
+      HDR(DK_ID_CODE_MASK, 0xFFFF0000),               HDR(DK_ID_CODE, 0x444B),
       HDR(DK_BUILD_NEXT_TAPS_MASK, 0xFF00),           HDR(DK_BUILD_ECHO_TAPS_MASK, 0xFFFF0000),
       HDR(DK_STATUS_RATE_MASK, 0x3),                  HDR(DK_STATUS_MODE_MASK, 0xC),
       HDR(DK_STATUS_THP_READY_MASK, 0xF0),            HDR(DK_STATUS_FULL_RETRAIN_MASK, 0x100),
@@ -196,6 +198,9 @@ TB_TEST(header_check) {
 
   // every field shift is the lowest set bit of its mask
   const HeaderEntry shifts[] = {
+      {"DK_ID_MINOR", DK_ID_MINOR_SHIFT, DK_ID_MINOR_MASK},
+      {"DK_ID_MAJOR", DK_ID_MAJOR_SHIFT, DK_ID_MAJOR_MASK},
+      {"DK_ID_CODE", DK_ID_CODE_SHIFT, DK_ID_CODE_MASK},
       {"DK_BUILD_AP", DK_BUILD_AP_SHIFT, DK_BUILD_AP_MASK},
       {"DK_BUILD_NEXT_TAPS", DK_BUILD_NEXT_TAPS_SHIFT, DK_BUILD_NEXT_TAPS_MASK},
       {"DK_BUILD_ECHO_TAPS", DK_BUILD_ECHO_TAPS_SHIFT, DK_BUILD_ECHO_TAPS_MASK},
@@ -228,6 +233,10 @@ TB_TEST(header_check) {
   // reset values and fields through APB
   bring_up(b, kApBuild ? k5G : k10G);
   b.expect_read(DK_REG_ID, DK_ID_VALUE, "DK_ID_VALUE");
+  const uint32_t id = b.read(DK_REG_ID);
+  b.check(((id & DK_ID_CODE_MASK) >> DK_ID_CODE_SHIFT) == 0x444Bu, "ID block code field");
+  b.check(((id & DK_ID_MAJOR_MASK) >> DK_ID_MAJOR_SHIFT) == 1u && ((id & DK_ID_MINOR_MASK) >> DK_ID_MINOR_SHIFT) == 0u,
+          "ID version fields give release 1.0");
   b.expect_read(DK_REG_BUILD, kApBuild ? DK_BUILD_AP_VALUE : DK_BUILD_FULL_VALUE, "DK_BUILD value");
   const uint32_t build = b.read(DK_REG_BUILD);
   b.check(((build & DK_BUILD_ECHO_TAPS_MASK) >> DK_BUILD_ECHO_TAPS_SHIFT) == (kApBuild ? DK_ECHO_TAPS_AP : DK_ECHO_TAPS_FULL),

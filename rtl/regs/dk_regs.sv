@@ -59,7 +59,11 @@ module dk_regs
   output logic                                irq_o
 );
 
-  localparam logic [31:0] IdValue         = 32'h444B_0100;
+  // block code, major and minor version
+  localparam logic [15:0] IdCode          = 16'h444B;
+  localparam logic [7:0]  IdMajor         = 8'd1;
+  localparam logic [7:0]  IdMinor         = 8'd0;
+  localparam logic [31:0] IdValue         = {IdCode, IdMajor, IdMinor};
   localparam logic [31:0] BuildValue      = {16'(echo_taps_of(ApBuild)),
                                              8'(next_taps_of(ApBuild)),
                                              7'd0,
