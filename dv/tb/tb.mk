@@ -34,10 +34,12 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(TB_ROOT)/dv/cov/dk_cov.h $(wildcard $(TB_
 # ccache, when present, keeps the harness and unchanged modules across
 # mutant builds. TB_OPT applies to the per-cycle code and the harness only.
 # The construction code of the model stays unoptimized, because at -O2 its
-# coverage point tables took minutes per file to compile.
+# coverage point tables took minutes per file to compile. The per-cycle code
+# is compiled at -O1, because -O2 took 20 times as long on its largest
+# functions, and the suite tests measured ran faster at -O1.
 TB_OBJCACHE  := $(shell command -v ccache 2>/dev/null)
 TB_VJOBS     ?= 2
-TB_OPT       ?= -O2
+TB_OPT       ?= -O1
 TB_VFLAGS    ?=
 
 # Generated files are compiled one by one instead of in groups, so a change in
