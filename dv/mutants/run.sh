@@ -284,6 +284,11 @@ run_baseline() {
 while IFS=$'\t' read -r id file line old new target; do
   case "$id" in \#*|id|"") continue ;; esac
   if [ "$wanted" != "  " ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
+  # a row on a harness that did not build unmutated is skipped below
+  if [[ "$target" == top-*:* ]]; then
+    build="${target%%:*}"
+    [ "${built[${build#top-}]}" -eq 0 ] || continue
+  fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target" >> "$work/rows"
 done < "$table"
 
