@@ -7,8 +7,9 @@
 module dk_dfe
   import dk_pkg::*;
 #(
-  parameter bit ApBuild = 1'b0,
-  localparam int unsigned Lanes = lanes_of(ApBuild)
+  parameter bit          ApBuild = 1'b0,
+  parameter int unsigned Taps    = DfeTaps,
+  localparam int unsigned Lanes   = lanes_of(ApBuild)
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -31,8 +32,8 @@ module dk_dfe
   output logic [Lanes-1:0][SoftWidth-1:0]    sum_soft_o,
   output logic [Lanes-1:0][UnfoldWidth-1:0]  sum_unfold_o,
 
-  // filter bits for the export, index k = 1 .. 48
-  output logic [DfeTaps:1][DfeFiltWidth-1:0] filt_o,
+  // filter bits for the export, index k = 1 .. Taps
+  output logic [Taps:1][DfeFiltWidth-1:0]    filt_o,
   output logic                               sat_evt_o,
   output logic [GuardGainWidth-1:0]          gain_o,
   output logic [DfeFiltWidth-1:0]            b1_preset_o,
@@ -46,10 +47,10 @@ module dk_dfe
   // Widths
   // ==========================================================================
 
-  localparam int unsigned HistDepth   = DfeTaps + 2 * Lanes;
+  localparam int unsigned HistDepth   = Taps + 2 * Lanes;
   localparam int unsigned Window      = (Lanes == 2) ? 24 : 48;
-  localparam int unsigned IndexWidth  = $clog2(DfeTaps);
-  localparam int unsigned BusWords    = 2 * DfeTaps;
+  localparam int unsigned IndexWidth  = $clog2(Taps);
+  localparam int unsigned BusWords    = 2 * Taps;
   localparam int unsigned BusIdxWidth = $clog2(BusWords);
   localparam int unsigned SumWidth    = 27;
   localparam int unsigned GradWidth   = ErrWidth + 1;
@@ -75,39 +76,39 @@ module dk_dfe
   // Taps and bus port
   // ==========================================================================
 
-  logic [DfeTaps-1:0][DfeCoefWidth-1:0] coef_q;
-  logic [DfeFiltWidth-1:0] filt [1:DfeTaps];
+  logic [Taps-1:0][DfeCoefWidth-1:0] coef_q;
+  logic [DfeFiltWidth-1:0] filt [1:Taps];
 
-  for (genvar k = 1; k <= DfeTaps; k++) begin : g_filt
+  for (genvar k = 1; k <= Taps; k++) begin : g_filt
     assign filt[k]   = coef_q[k-1][DfeCoefWidth-1 -: DfeFiltWidth];
     assign filt_o[k] = filt[k];
   end
 
   localparam logic [9:0] PresetBase = CbusDfeBase + 10'h040;
 
-  logic [DfeTaps-1:0][DfeCoefWidth-1:0] preset_q;
-  logic [9:0]                           req_word;
-  logic                                 req_pair;
-  logic                                 req_tap;
-  logic                                 req_preset;
-  logic                                 req_hit;
-  logic [BusIdxWidth-1:0]               req_index;
-  logic                                 bus_access;
-  logic [BusIdxWidth-1:0]               bus_access_index;
-  logic                                 bus_on_preset;
-  logic                                 bus_write;
-  logic                                 preset_write;
-  logic [IndexWidth-1:0]                bus_index;
-  logic [DfeCoefWidth-1:0]              bus_wdata;
-  logic [DfeCoefWidth-1:0]              bus_rword;
+  logic [Taps-1:0][DfeCoefWidth-1:0] preset_q;
+  logic [9:0]                        req_word;
+  logic                              req_pair;
+  logic                              req_tap;
+  logic                              req_preset;
+  logic                              req_hit;
+  logic [BusIdxWidth-1:0]            req_index;
+  logic                              bus_access;
+  logic [BusIdxWidth-1:0]            bus_access_index;
+  logic                              bus_on_preset;
+  logic                              bus_write;
+  logic                              preset_write;
+  logic [IndexWidth-1:0]             bus_index;
+  logic [DfeCoefWidth-1:0]           bus_wdata;
+  logic [DfeCoefWidth-1:0]           bus_rword;
 
   assign req_word   = cbus_req_i.addr[9:0];
   assign req_pair   = !cbus_req_i.addr[CbusAddrWidth-1] && (cbus_req_i.addr[11:10] == pair_i);
-  assign req_tap    = (req_word > CbusDfeBase) && (req_word <= CbusDfeBase + 10'(DfeTaps));
-  assign req_preset = (req_word > PresetBase) && (req_word <= PresetBase + 10'(DfeTaps));
+  assign req_tap    = (req_word > CbusDfeBase) && (req_word <= CbusDfeBase + 10'(Taps));
+  assign req_preset = (req_word > PresetBase) && (req_word <= PresetBase + 10'(Taps));
   assign req_hit    = req_pair && (req_tap || req_preset);
   assign req_index  = req_tap ? BusIdxWidth'(req_word - CbusDfeBase - 10'd1)
-                              : BusIdxWidth'(req_word - PresetBase - 10'd1) + BusIdxWidth'(DfeTaps);
+                              : BusIdxWidth'(req_word - PresetBase - 10'd1) + BusIdxWidth'(Taps);
 
   dk_cbus_port #(
     .Words     (BusWords),
@@ -126,8 +127,8 @@ module dk_dfe
     .rsp_o   (cbus_rsp_o)
   );
 
-  assign bus_on_preset = bus_access_index >= BusIdxWidth'(DfeTaps);
-  assign bus_index     = bus_on_preset ? IndexWidth'(bus_access_index - BusIdxWidth'(DfeTaps))
+  assign bus_on_preset = bus_access_index >= BusIdxWidth'(Taps);
+  assign bus_index     = bus_on_preset ? IndexWidth'(bus_access_index - BusIdxWidth'(Taps))
                                        : IndexWidth'(bus_access_index);
   assign bus_write     = bus_access && !bus_on_preset;
   assign preset_write  = bus_access && bus_on_preset;
@@ -204,7 +205,7 @@ module dk_dfe
 
   for (genvar l = 0; l < Lanes; l++) begin : g_tree
     localparam int unsigned First     = l + Lanes + 1;
-    localparam int unsigned Count     = DfeTaps - First + 1;
+    localparam int unsigned Count     = Taps - First + 1;
     localparam int unsigned CorrWidth = $clog2(Count + 1);
 
     logic [SumWidth-1:0]  tree_ops [Count];
@@ -290,8 +291,8 @@ module dk_dfe
   logic [Lanes-1:0][CandCount-1:0][SumWidth-1:0] cand_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_cand_lane
-    localparam int unsigned Taps  = l + Lanes;
-    localparam int unsigned Cands = (l > 0) ? 2 * PrevCount : PrevCount;
+    localparam int unsigned NearTaps = l + Lanes;
+    localparam int unsigned Cands    = (l > 0) ? 2 * PrevCount : PrevCount;
 
     for (genvar c = 0; c < CandCount; c++) begin : g_cand
       if (c < Cands) begin : g_used
@@ -299,9 +300,9 @@ module dk_dfe
         localparam int unsigned Own  = c / PrevCount;
 
         // -9 b s per tap as 8 y + y with y = -b s, ones of ~b gathered
-        logic [SumWidth-1:0] ops [2 * Taps + 1];
+        logic [SumWidth-1:0] ops [2 * NearTaps + 1];
 
-        for (genvar k = 1; k <= Taps; k++) begin : g_tap
+        for (genvar k = 1; k <= NearTaps; k++) begin : g_tap
           localparam int Sign = (k <= l) ? ((Own != 0) ? -1 : 1)
                               : (Prev == 2 ** Lanes) ? 0
                               : (((Prev >> (Lanes + l - k)) & 1) != 0) ? -1 : 1;
@@ -322,7 +323,7 @@ module dk_dfe
         function automatic int unsigned plus_count();
           int unsigned count;
           count = 0;
-          for (int k = 1; k <= Taps; k++) begin
+          for (int k = 1; k <= NearTaps; k++) begin
             if (k <= l) begin
               count += (Own == 0) ? 1 : 0;
             end else if (Prev != 2 ** Lanes) begin
@@ -332,13 +333,13 @@ module dk_dfe
           return count;
         endfunction
 
-        assign ops[2*Taps] = SumWidth'(9 * plus_count());
+        assign ops[2*NearTaps] = SumWidth'(9 * plus_count());
 
         logic [SumWidth-1:0] sum;
         logic [SumWidth-1:0] carry;
 
         dk_dfe_csa #(
-          .Operands (2 * Taps + 1),
+          .Operands (2 * NearTaps + 1),
           .Width    (SumWidth)
         ) u_csa (
           .operand_i (ops),
@@ -549,10 +550,10 @@ module dk_dfe
   assign init     = adapt_i.dfe_init;
   assign hist_lag = tag17_q.valid;
 
-  logic [DfeTaps-1:0][DfeCoefWidth-1:0] coef_d;
-  logic [DfeTaps-1:0]      tap_sat;
+  logic [Taps-1:0][DfeCoefWidth-1:0] coef_d;
+  logic [Taps-1:0]                   tap_sat;
 
-  for (genvar k = 1; k <= DfeTaps; k++) begin : g_upd
+  for (genvar k = 1; k <= Taps; k++) begin : g_upd
     logic [2*Lanes-1:0]          pattern;
     logic signed [DfeCoefWidth:0] total;
     logic [DfeCoefWidth-1:0]     next;
@@ -749,5 +750,11 @@ module dk_dfe
   `DK_ASSERT(a_data_signs_zero, arrive && (ffe_mode_i == ModeData) |=> (hist_q[Lanes-1:0] == '0),
              clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
+
+  // the last lane needs one tap beyond its newest taps, and the bus map and
+  // the export hold no more than the full count
+  if ((Taps < 2 * Lanes) || (Taps > DfeTaps)) begin : g_taps_check
+    $error("dk_dfe: the tap count must lie between twice the lane count and %0d", DfeTaps);
+  end
 
 endmodule
