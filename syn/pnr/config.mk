@@ -14,14 +14,15 @@ UNIT    ?= slicer
 # ============================================================================
 
 # Each unit is laid out as one pair where it is per pair. The first group
-# fits the machine at full size. The cancellers and the precoder pair are
-# laid out with fewer taps and the same pipeline stages. Eight taps are the
-# fewest the round robin allows, and three such NEXT cancellers come to
-# about 88,000 cells, so dk_next keeps one, on a history as long as its
+# fits the machine at full size. The cancellers, the precoder pair and the
+# DFE are laid out with fewer taps and the same pipeline stages. Eight taps
+# are the fewest the round robin allows, and three such NEXT cancellers come
+# to about 88,000 cells, so dk_next keeps one, on a history as long as its
 # own window. The precoder pair at 8 taps came to 56,000 cells, so it has
-# 4, the fewest its level terms allow. dk_ffe has no entry yet.
+# 4, the fewest its level terms allow. The DFE came to 57,749 cells at its
+# 48 taps and 33,635 at 24 (make syn-dfe UNIT_LAYOUT=1), so it has 22,
+# which come to 31,140 cells. dk_ffe has no entry yet.
 size_rxcond   := ApBuild 0
-size_dfe      := ApBuild 0
 size_slicer   := ApBuild 0
 size_timing   := ApBuild 0
 size_regs     := ApBuild 0
@@ -31,6 +32,7 @@ size_ckpt     := ApBuild 0
 size_echo     := ApBuild 0 EchoTaps 8
 size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
 size_thp_pair := Lanes 2 Taps 4
+size_dfe      := ApBuild 0 Taps 22
 
 ifeq ($(origin size_$(UNIT)),undefined)
 $(error config.mk: no layout size for unit $(UNIT))
