@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_ffe.sv : 24-tap feed-forward equalizer
+// dk_ffe.sv : feed-forward equalizer
 // ============================================================================
 
 `include "dk_assert.svh"
@@ -7,8 +7,9 @@
 module dk_ffe
   import dk_pkg::*;
 #(
-  parameter bit ApBuild = 1'b0,
-  localparam int unsigned Lanes = lanes_of(ApBuild)
+  parameter bit           ApBuild = 1'b0,
+  parameter int unsigned  Taps    = FfeTaps,
+  localparam int unsigned Lanes   = lanes_of(ApBuild)
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -51,20 +52,22 @@ module dk_ffe
   // Widths and stages
   // ==========================================================================
 
-  localparam int unsigned LineDepth   = FfeTaps + Lanes - 1;
-  localparam int unsigned TapIdxWidth = $clog2(FfeTaps);
-  localparam int unsigned BusWords    = 2 * FfeTaps;
+  localparam int unsigned LineDepth   = Taps + Lanes - 1;
+  localparam int unsigned TapIdxWidth = $clog2(Taps);
+  localparam int unsigned BusWords    = 2 * Taps;
   localparam int unsigned BusIdxWidth = $clog2(BusWords);
   localparam int unsigned MagWidth    = FfeFiltWidth;
   localparam int unsigned ProdWidth   = FfeFiltWidth + CancWidth;
   localparam int unsigned GroupSize   = 4;
-  localparam int unsigned Groups      = FfeTaps / GroupSize;
+  localparam int unsigned Groups      = Taps / GroupSize;
   localparam int unsigned HalfGroups  = Groups / 2;
   localparam int unsigned GroupWidth  = ProdWidth + $clog2(GroupSize);
   localparam int unsigned HalfWidth   = GroupWidth + 2;
   localparam int unsigned SumWidth    = HalfWidth + 1;
   localparam int unsigned RoundShift  = 13;
   localparam int unsigned YrWidth     = SumWidth - RoundShift;
+  // The update and adjoint windows keep their full-size length at every tap
+  // count, because the cancellers expect the adjoint error Ka vectors late.
   localparam int unsigned Window      = ffe_window_of(Lanes);
   localparam int unsigned InitShift   = FfeGuardWidth;
 
@@ -97,28 +100,28 @@ module dk_ffe
 
   localparam logic [9:0] PresetOffset = 10'h020;
 
-  logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_q;
-  logic [FfeTaps-1:0][FfeCoefWidth-1:0] preset_q;
-  logic [9:0]                           req_word;
-  logic                                 req_tap;
-  logic                                 req_preset;
-  logic                                 req_hit;
-  logic [BusIdxWidth-1:0]               req_index;
-  logic                                 bus_access;
-  logic [BusIdxWidth-1:0]               bus_access_index;
-  logic                                 bus_write;
-  logic                                 preset_write;
-  logic [TapIdxWidth-1:0]               bus_index;
-  logic [FfeCoefWidth-1:0]              bus_wdata;
-  logic [FfeCoefWidth-1:0]              bus_rword;
+  logic [Taps-1:0][FfeCoefWidth-1:0] coef_q;
+  logic [Taps-1:0][FfeCoefWidth-1:0] preset_q;
+  logic [9:0]                        req_word;
+  logic                              req_tap;
+  logic                              req_preset;
+  logic                              req_hit;
+  logic [BusIdxWidth-1:0]            req_index;
+  logic                              bus_access;
+  logic [BusIdxWidth-1:0]            bus_access_index;
+  logic                              bus_write;
+  logic                              preset_write;
+  logic [TapIdxWidth-1:0]            bus_index;
+  logic [FfeCoefWidth-1:0]           bus_wdata;
+  logic [FfeCoefWidth-1:0]           bus_rword;
 
   assign req_word   = cbus_req_i.addr[9:0] - CbusFfeBase;
-  assign req_tap    = req_word < 10'(FfeTaps);
-  assign req_preset = (req_word >= PresetOffset) && (req_word < PresetOffset + 10'(FfeTaps));
+  assign req_tap    = req_word < 10'(Taps);
+  assign req_preset = (req_word >= PresetOffset) && (req_word < PresetOffset + 10'(Taps));
   assign req_hit    = (cbus_req_i.addr[CbusAddrWidth-1:10] == 3'(pair_i))
                       && (req_tap || req_preset);
   assign req_index  = req_tap ? BusIdxWidth'(req_word[TapIdxWidth-1:0])
-                              : BusIdxWidth'(req_word[TapIdxWidth-1:0]) + BusIdxWidth'(FfeTaps);
+                              : BusIdxWidth'(req_word[TapIdxWidth-1:0]) + BusIdxWidth'(Taps);
 
   dk_cbus_port #(
     .Words     (BusWords),
@@ -139,8 +142,8 @@ module dk_ffe
 
   logic bus_on_preset;
 
-  assign bus_on_preset = bus_access_index >= BusIdxWidth'(FfeTaps);
-  assign bus_index     = bus_on_preset ? TapIdxWidth'(bus_access_index - BusIdxWidth'(FfeTaps))
+  assign bus_on_preset = bus_access_index >= BusIdxWidth'(Taps);
+  assign bus_index     = bus_on_preset ? TapIdxWidth'(bus_access_index - BusIdxWidth'(Taps))
                                        : TapIdxWidth'(bus_access_index);
   assign bus_write     = bus_access && !bus_on_preset;
   assign preset_write  = bus_access && bus_on_preset;
@@ -180,11 +183,11 @@ module dk_ffe
   // Tap update (c+21 to c+27)
   // ==========================================================================
 
-  logic                                 upd_write;
-  logic                                 upd_flag;
-  logic [FfeTaps-1:0][FfeCoefWidth-1:0] upd_coef;
-  logic [FfeTaps-1:0]                   upd_sat;
-  logic [AdaptStepWidth-1:0]            step_shift_q;
+  logic                              upd_write;
+  logic                              upd_flag;
+  logic [Taps-1:0][FfeCoefWidth-1:0] upd_coef;
+  logic [Taps-1:0]                   upd_sat;
+  logic [AdaptStepWidth-1:0]         step_shift_q;
 
   // The step shift is taken one cycle before the write, so the shifter
   // starts at a register rather than at the supervisor's logic.
@@ -197,7 +200,8 @@ module dk_ffe
   end
 
   dk_ffe_lms #(
-    .Lanes (Lanes)
+    .Lanes (Lanes),
+    .Taps  (Taps)
   ) u_lms (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -225,7 +229,8 @@ module dk_ffe
   logic adj_clamp;
 
   dk_ffe_adjoint #(
-    .Lanes (Lanes)
+    .Lanes (Lanes),
+    .Taps  (Taps)
   ) u_adjoint (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -243,11 +248,11 @@ module dk_ffe
   // Coefficient writes, bus over initialization over update
   // ==========================================================================
 
-  logic [FfeTaps-1:0][FfeCoefWidth-1:0] coef_d;
+  logic [Taps-1:0][FfeCoefWidth-1:0] coef_d;
 
   always_comb begin
     coef_d = coef_q;
-    for (int k = 0; k < FfeTaps; k++) begin
+    for (int k = 0; k < Taps; k++) begin
       if (bus_write && (32'(bus_index) == k)) begin
         coef_d[k] = bus_wdata;
       end else if (adapt_i.ffe_init && train_i.preset) begin
@@ -323,12 +328,12 @@ module dk_ffe
   // Tap products (c+9)
   // ==========================================================================
 
-  logic signed [ProdWidth-1:0] prod_d [Lanes][FfeTaps];
-  logic signed [ProdWidth-1:0] prod_q [Lanes][FfeTaps];
+  logic signed [ProdWidth-1:0] prod_d [Lanes][Taps];
+  logic signed [ProdWidth-1:0] prod_q [Lanes][Taps];
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      for (int k = 0; k < FfeTaps; k++) begin
+      for (int k = 0; k < Taps; k++) begin
         prod_d[l][k] = ProdWidth'($signed(coef_q[k][FfeCoefWidth-1 -: FfeFiltWidth]))
                        * ProdWidth'($signed(line_q[Lanes-1-l+k]));
       end
@@ -338,7 +343,7 @@ module dk_ffe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int l = 0; l < Lanes; l++) begin
-        for (int k = 0; k < FfeTaps; k++) begin
+        for (int k = 0; k < Taps; k++) begin
           prod_q[l][k] <= '0;
         end
       end
@@ -487,13 +492,13 @@ module dk_ffe
   // ==========================================================================
 
   // magnitudes of the taps of cycle t, then the compare, seen in t + 2
-  logic [FfeTaps-1:0][MagWidth-1:0] mag_d;
-  logic [FfeTaps-1:0][MagWidth-1:0] mag_q;
-  logic                             main_d;
-  logic                             main_q;
+  logic [Taps-1:0][MagWidth-1:0] mag_d;
+  logic [Taps-1:0][MagWidth-1:0] mag_q;
+  logic                          main_d;
+  logic                          main_q;
 
   always_comb begin
-    for (int k = 0; k < FfeTaps; k++) begin
+    for (int k = 0; k < Taps; k++) begin
       logic [MagWidth-1:0] filt;
       filt     = coef_q[k][FfeCoefWidth-1 -: FfeFiltWidth];
       mag_d[k] = filt[MagWidth-1] ? MagWidth'(-filt) : filt;
@@ -503,7 +508,7 @@ module dk_ffe
   // ties go to the cursor
   always_comb begin
     main_d = 1'b1;
-    for (int k = 0; k < FfeTaps; k++) begin
+    for (int k = 0; k < Taps; k++) begin
       if ((k != FfeCursor) && (mag_q[k] > mag_q[FfeCursor])) begin
         main_d = 1'b0;
       end
@@ -528,6 +533,14 @@ module dk_ffe
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  // The halves sum equal group counts, the update needs the taps beside the
+  // cursor, and the adjoint window holds the errors of at most FfeTaps taps.
+  if ((Taps % (2 * GroupSize) != 0) || (Taps < FfeCursor + 2)
+      || (Taps > FfeTaps)) begin : g_taps_check
+    $error("dk_ffe: the tap count must be a multiple of %0d from %0d to %0d", 2 * GroupSize,
+           FfeCursor + 2, FfeTaps);
+  end
 
   // The reset also disables the properties, which Verilator reads as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */

@@ -7,8 +7,8 @@
 module dk_ffe_adjoint
   import dk_pkg::*;
 #(
-  parameter int unsigned Lanes = 2,
-  localparam int unsigned Taps   = FfeTaps,
+  parameter int unsigned  Lanes  = 2,
+  parameter int unsigned  Taps   = FfeTaps,
   localparam int unsigned Window = ffe_window_of(Lanes)
 ) (
   input  logic                                clk_i,

@@ -8,7 +8,7 @@ module dk_ffe_lms
   import dk_pkg::*;
 #(
   parameter int unsigned Lanes = 2,
-  localparam int unsigned Taps = FfeTaps
+  parameter int unsigned Taps  = FfeTaps
 ) (
   input  logic                                clk_i,
   // assertions disable on the reset, which Verilator counts as a synchronous use
