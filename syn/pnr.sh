@@ -17,7 +17,7 @@ src=$(realpath "${PNR_SRC:-$repo}")
 root=$(realpath -m "${PNR_DIR:-${TMPDIR:-/tmp}/dk_pnr}")
 cores=${NUM_CORES:-2}
 units=("$@")
-(( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt timing dfe next echo thp_pair)
+(( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt timing dfe next echo thp_pair ffe)
 
 case $root in
   "$repo" | "$repo"/*)

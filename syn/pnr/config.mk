@@ -5,7 +5,7 @@
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
-# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next or
+# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next, ffe or
 # thp_pair (one pair's precoder of dk_thp)
 UNIT    ?= slicer
 
@@ -19,7 +19,9 @@ UNIT    ?= slicer
 # fewest the round robin allows, and three such NEXT cancellers come to
 # about 88,000 cells, so dk_next keeps one, on a history as long as its
 # own window. The precoder pair at 8 taps came to 56,000 cells, so it has
-# 4, the fewest its level terms allow. dk_ffe has no entry yet.
+# 4, the fewest its level terms allow. dk_ffe has 8 taps, the fewest its
+# adder tree and the taps beside the cursor allow, and still synthesizes to
+# 124,084 cells, about 15,000 per tap, which is beyond these machines.
 size_rxcond   := ApBuild 0
 size_dfe      := ApBuild 0
 size_slicer   := ApBuild 0
@@ -31,6 +33,7 @@ size_ckpt     := ApBuild 0
 size_echo     := ApBuild 0 EchoTaps 8
 size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
 size_thp_pair := Lanes 2 Taps 4
+size_ffe      := ApBuild 0 Taps 8
 
 ifeq ($(origin size_$(UNIT)),undefined)
 $(error config.mk: no layout size for unit $(UNIT))
