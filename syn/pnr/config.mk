@@ -5,7 +5,7 @@
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
-# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next or
+# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next, ffe or
 # thp_pair (one pair's precoder of dk_thp)
 UNIT    ?= slicer
 
@@ -21,7 +21,10 @@ UNIT    ?= slicer
 # own window. The precoder pair at 8 taps came to 56,000 cells, so it has
 # 4, the fewest its level terms allow. The DFE came to 57,749 cells at its
 # 48 taps and 33,635 at 24 (make syn-dfe UNIT_LAYOUT=1), so it has 22,
-# which come to 31,140 cells. dk_ffe has no entry yet.
+# which come to 31,140 cells. dk_ffe has 8 taps, the fewest its adder tree
+# and the taps beside the cursor allow, and still synthesizes to 124,084
+# cells, about 15,000 per tap. That size serves make syn-ffe UNIT_LAYOUT=1
+# and the gate-level bench, and make pnr leaves the unit out.
 size_rxcond   := ApBuild 0
 size_slicer   := ApBuild 0
 size_timing   := ApBuild 0
@@ -33,6 +36,7 @@ size_echo     := ApBuild 0 EchoTaps 8
 size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
 size_thp_pair := Lanes 2 Taps 4
 size_dfe      := ApBuild 0 Taps 22
+size_ffe      := ApBuild 0 Taps 8
 
 ifeq ($(origin size_$(UNIT)),undefined)
 $(error config.mk: no layout size for unit $(UNIT))
