@@ -13,6 +13,7 @@ module dk_export
   input logic                                                rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   input logic                                                strobe_i,
+  input logic                                                flush_i,
   input mode_e                                               mode_i,
   input logic                                                start_i,
   input logic  [NumPairs-1:0][DfeTaps-1:0][DfeFiltWidth-1:0] dfe_taps_i,
@@ -63,12 +64,17 @@ module dk_export
   logic                           load;
   logic                           next_last;
   logic                           start_drop;
+  logic                           leave;
+
+  // A flush ends the export like a strobe leaving TRAIN, because the next
+  // attempt initializes the taps and a set of the old rate is of no use.
+  assign leave = (strobe_i && (mode_i != ModeTrain)) || flush_i;
 
   assign transfer = valid_q && ex_ready_i;
   assign finish = transfer && last_q;
-  // a start whose own cycle is a strobe leaving TRAIN aborts before its first word
-  assign start_drop = start_i && strobe_i && (mode_i != ModeTrain);
-  assign abort = (valid_q && strobe_i && (mode_i != ModeTrain) && !finish) || start_drop;
+  // a start in a leaving cycle aborts before its first word
+  assign start_drop = start_i && leave;
+  assign abort = (valid_q && leave && !finish) || start_drop;
   assign advance = transfer && !last_q && !abort;
   assign load = (start_i && !start_drop) || advance;
   assign next_last = (next_pair_q == PairWidth'(LastPair))
@@ -225,6 +231,8 @@ module dk_export
              (valid_q && (tap_q == 1)) |-> (coef_q >= Tap1Min) && (coef_q <= Tap1Max), clk_i,
              rst_ni)
   `DK_ASSERT(a_one_outcome, !(evt_q.done && evt_q.aborted), clk_i, rst_ni)
+  `DK_ASSERT(a_flush_ends_export, flush_i |=> !valid_q, clk_i, rst_ni)
+  `DK_ASSERT(a_flush_not_strobe, !(flush_i && strobe_i), clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_port_known, {ex_valid_o, ex_pair_o, ex_tap_o, ex_coef_o, ex_last_o}, clk_i,
                    rst_ni)
 

@@ -192,8 +192,6 @@ module dk_sched
     end
   end
 
-  // An export still streaming from an earlier TADP phase (across a flush)
-  // keeps the trigger off, so the engine never restarts mid-stream.
   assign trigger_armed = strobe && !mode_change && (phase_q == PhaseTadp)
                       && cfg_i.sched_en && cfg_i.dfe_en
                       && (shift_q == cfg_i.ffe_floor)
@@ -232,7 +230,7 @@ module dk_sched
     freeze_d = freeze_q;
     if (export_start) begin
       freeze_d = 1'b1;
-    end else if (strobe && (mode_i != ModeTrain)) begin
+    end else if (flush || (strobe && (mode_i != ModeTrain))) begin
       freeze_d = 1'b0;
     end
   end
@@ -606,6 +604,9 @@ module dk_sched
   `DK_ASSERT(a_start_in_tadp, export_start |-> (phase_q == PhaseTadp) && (mode_i == ModeTrain),
              clk_i, rst_ni)
   `DK_ASSERT(a_no_update_frozen, freeze_q |-> !adapt_o.dfe_upd, clk_i, rst_ni)
+  `DK_ASSERT(a_flush_thaws, flush |=> !freeze_q, clk_i, rst_ni)
+  `DK_ASSERT(a_frozen_in_tadp, freeze_q |-> (phase_q == PhaseTadp), clk_i, rst_ni)
+  `DK_ASSERT(a_no_init_frozen, !(freeze_q && adapt_o.dfe_init), clk_i, rst_ni)
   `DK_ASSERT(a_init_single_cycle, adapt_o.ffe_init |=> !adapt_o.ffe_init, clk_i, rst_ni)
   `DK_ASSERT(a_retry_in_training, retry |-> (phase_q == PhaseTdfe) || (phase_q == PhaseTadp),
              clk_i, rst_ni)

@@ -174,6 +174,7 @@ module dk_super
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .strobe_i  (ctrl_i.strobe),
+    .flush_i   (ctrl_i.flush),
     .mode_i    (mode_i),
     .start_i   (export_start),
     .dfe_taps_i(dfe_taps_i),
@@ -209,6 +210,9 @@ module dk_super
   `DK_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_rec_evt_known, rec_evt_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_rec_status_known, rec_status_o, clk_i, rst_ni)
+  `DK_ASSERT(a_export_in_tadp, export_active |-> (phase == PhaseTadp), clk_i, rst_ni)
+  `DK_ASSERT(a_no_init_during_export, !(export_active && (adapt_o.dfe_init || adapt_o.ffe_init)),
+             clk_i, rst_ni)
   `DK_ASSERT(
     a_rollback_frozen,
     (rec_status_o.state == RecRollback) |-> !(adapt_o.echo_en || adapt_o.next_en

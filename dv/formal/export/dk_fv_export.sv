@@ -10,6 +10,7 @@ module dk_fv_export
   input logic  clk_i,
   input logic  rst_ni,
   input logic  strobe_i,
+  input logic  flush_i,
   input mode_e mode_i,
   input logic  start_i,
   input logic  ex_ready_i,
@@ -57,6 +58,7 @@ module dk_fv_export
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .strobe_i  (strobe_i),
+    .flush_i   (flush_i),
     .mode_i    (mode_i),
     .start_i   (start_i),
     .dfe_taps_i(dfe_taps_o),
@@ -81,19 +83,19 @@ module dk_fv_export
   logic       run_q;
   logic [1:0] pair_q;
   logic [5:0] tap_q;
-  logic       leave_train;
+  logic       leave;
   logic       start_taken;
   logic       transfer;
   logic       last_word;
   logic       finish;
   logic       abort;
 
-  assign leave_train = strobe_i && (mode_i != ModeTrain);
-  assign start_taken = start_i && !leave_train;
+  assign leave       = (strobe_i && (mode_i != ModeTrain)) || flush_i;
+  assign start_taken = start_i && !leave;
   assign transfer    = run_q && ex_ready_i;
   assign last_word   = (pair_q == 2'(LastPair)) && (tap_q == 6'(DfeTaps));
   assign finish      = transfer && last_word;
-  assign abort       = (run_q && leave_train && !finish) || (start_i && leave_train);
+  assign abort       = (run_q && leave && !finish) || (start_i && leave);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,13 +167,15 @@ module dk_fv_export
   // Environment
   // ==========================================================================
 
-  // the run begins in reset, and no export is started while one runs
+  // the run begins in reset, no export is started while one runs, and a
+  // flush cycle is never a strobe cycle
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
   `DK_FV_ASSUME(m_first_reset, !first_q || !rst_ni, clk_i)
   `DK_FV_ASSUME(m_start_idle, !start_i || !run_q, clk_i)
+  `DK_FV_ASSUME(m_flush_no_strobe, !(flush_i && strobe_i), clk_i)
 
   // ==========================================================================
   // Properties

@@ -19,6 +19,7 @@ module tb_fv_export;
   logic                        clk = 1'b0;
   logic                        rst_n;
   logic                        strobe;
+  logic                        flush;
   mode_e                       mode;
   logic                        start;
   taps_t                       taps;
@@ -39,6 +40,7 @@ module tb_fv_export;
     .clk_i     (clk),
     .rst_ni    (rst_n),
     .strobe_i  (strobe),
+    .flush_i   (flush),
     .mode_i    (mode),
     .start_i   (start),
     .ex_ready_i(ex_ready),
@@ -66,8 +68,9 @@ module tb_fv_export;
 
   // Each export draws its ready density, and an export is left by a mode
   // change at a strobe about once in three runs, so that both ends occur.
-  // The last word often meets a strobe that leaves TRAIN, a rare case with
-  // an unbiased draw.
+  // Flush cycles fall between strobes at random. The last word often meets
+  // a strobe that leaves TRAIN or a flush cycle, a rare case with an
+  // unbiased draw.
   initial begin
     int unsigned ready_percent;
     int unsigned leave_permille;
@@ -75,6 +78,7 @@ module tb_fv_export;
     void'($urandom(seed));
     rst_n          = 1'b0;
     strobe         = 1'b0;
+    flush          = 1'b0;
     mode           = ModeTrain;
     start          = 1'b0;
     key            = '0;
@@ -85,6 +89,7 @@ module tb_fv_export;
       @(negedge clk);
       rst_n  = (cycle >= 2) && ($urandom % 20000 != 0);
       strobe = ($urandom % 4) == 0;
+      flush  = !strobe && ($urandom % 400 == 0);
       if (!ex_valid && ($urandom % 8 == 0)) begin
         ready_percent  = 20 + $urandom % 81;
         leave_permille = ($urandom % 3 == 0) ? 4 : 0;
@@ -94,6 +99,9 @@ module tb_fv_export;
       end else if (ex_valid && ex_last && ($urandom % 4 == 0)) begin
         strobe = 1'b1;
         mode   = ModeQuiet;
+      end else if (ex_valid && ex_last && ($urandom % 3 == 0)) begin
+        strobe = 1'b0;
+        flush  = 1'b1;
       end
       start    = rst_n && !run && ($urandom % 16 == 0);
       ex_ready = ($urandom % 100) < ready_percent;
@@ -108,7 +116,7 @@ module tb_fv_export;
   // ==========================================================================
 
   logic        [24:0] word;
-  logic               leave_train;
+  logic               leave;
   logic               transfer;
   logic               held;
   logic               successor;
@@ -119,9 +127,9 @@ module tb_fv_export;
   logic        [15:0] expect_coef;
 
   assign word        = {ex_pair, ex_tap, ex_coef, ex_last};
-  assign leave_train = strobe && (mode != ModeTrain);
+  assign leave       = (strobe && (mode != ModeTrain)) || flush;
   assign transfer    = ex_valid && ex_ready;
-  assign held        = ex_valid && !ex_ready && !leave_train;
+  assign held        = ex_valid && !ex_ready && !leave;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,16 +158,16 @@ module tb_fv_export;
                                               : ((ex_pair == pair_q) && (ex_tap == tap_q + 6'd1));
   assign expect_coef = limited(ex_tap, taps_q[ex_pair][ex_tap-6'd1]);
 
-  `DK_ASSERT(a_start, (start && !leave_train) |=> ex_valid && (ex_pair == 0) && (ex_tap == 1), clk,
+  `DK_ASSERT(a_start, (start && !leave) |=> ex_valid && (ex_pair == 0) && (ex_tap == 1), clk,
              rst_n)
-  `DK_ASSERT(a_start_drop, (start && leave_train) |=> !ex_valid && evt.aborted, clk, rst_n)
-  `DK_ASSERT(a_next_word, (transfer && !ex_last && !leave_train) |=> ex_valid && successor, clk,
+  `DK_ASSERT(a_start_drop, (start && leave) |=> !ex_valid && evt.aborted, clk, rst_n)
+  `DK_ASSERT(a_next_word, (transfer && !ex_last && !leave) |=> ex_valid && successor, clk,
              rst_n)
   `DK_ASSERT(a_held, held |=> ex_valid && $stable(word), clk, rst_n)
   `DK_ASSERT(a_finish, (transfer && ex_last) |=> !ex_valid && evt.done && !evt.aborted, clk, rst_n)
   `DK_ASSERT(
       a_abort,
-      (ex_valid && leave_train && !(transfer && ex_last)) |=> !ex_valid && evt.aborted && !evt.done,
+      (ex_valid && leave && !(transfer && ex_last)) |=> !ex_valid && evt.aborted && !evt.done,
       clk, rst_n)
   `DK_ASSERT(a_in_order, transfer |-> (32'(ex_pair) * DfeTaps + 32'(ex_tap) - 1 == sent_q), clk,
              rst_n)
@@ -180,7 +188,9 @@ module tb_fv_export;
   int unsigned exports;
   int unsigned completed;
   int unsigned completed_leaving;
+  int unsigned completed_flush;
   int unsigned aborted;
+  int unsigned flush_aborts;
   int unsigned dropped;
   int unsigned held_cycles;
   int unsigned limited_words;
@@ -189,9 +199,11 @@ module tb_fv_export;
   always @(posedge clk) begin
     if (rst_n && start) exports++;
     if (rst_n && transfer && ex_last) completed++;
-    if (rst_n && transfer && ex_last && leave_train) completed_leaving++;
-    if (rst_n && ex_valid && leave_train && !(transfer && ex_last)) aborted++;
-    if (rst_n && start && leave_train) dropped++;
+    if (rst_n && transfer && ex_last && strobe && (mode != ModeTrain)) completed_leaving++;
+    if (rst_n && transfer && ex_last && flush) completed_flush++;
+    if (rst_n && ex_valid && leave && !(transfer && ex_last)) aborted++;
+    if (rst_n && ex_valid && flush && !(transfer && ex_last)) flush_aborts++;
+    if (rst_n && start && leave) dropped++;
     if (rst_n && ex_valid && !ex_ready) held_cycles++;
     if (rst_n && ex_valid && (ex_tap == 1) && ((ex_coef == Tap1Max) || (ex_coef == Tap1Min))) begin
       limited_words++;
@@ -206,8 +218,11 @@ module tb_fv_export;
              held_cycles, limited_words);
     $display("export sim: %0d completed at a strobe leaving TRAIN, %0d exports cut by reset",
              completed_leaving, reset_cuts);
+    $display("export sim: %0d aborted and %0d completed in a flush cycle", flush_aborts,
+             completed_flush);
     if ((completed == 0) || (completed_leaving == 0) || (aborted == 0) || (dropped == 0)
-        || (held_cycles == 0) || (limited_words == 0)) begin
+        || (held_cycles == 0) || (limited_words == 0) || (flush_aborts == 0)
+        || (completed_flush == 0)) begin
       $fatal(1, "export sim: FAIL");
     end
     $finish;
