@@ -932,8 +932,9 @@ of it, so a read in a later cycle includes it:
   ``c_adc(w) + 24``,
 * coefficient update saturations (``sat_echo``, ``sat_next``, ``sat_ffe``,
   ``sat_dfe``) and the ``ef`` clamp: the cycle of section 12,
-* ``export_done`` of a last word transferred in cycle ``c``, ``export_abort`` and
-  a limited export tap presented first in cycle ``c``: cycle ``c + 1``,
+* ``export_done`` of a last word transferred in cycle ``c``, ``export_abort``
+  of an aborting strobe or flush cycle ``c`` and a limited export tap
+  presented first in cycle ``c``: cycle ``c + 1``,
 * ``guard_fail`` and ``restart`` of strobe cycle ``s`` (section 13.5): cycle
   ``s + 1``, also when it is a flush cycle,
 * ``underrun`` in strobe cycle ``c``, ``load_error`` of a word accepted in cycle
@@ -1010,7 +1011,7 @@ The table below lists every error case and its outcome.
    Corrected snapshot word                             Written corrected, counted
    ``fr_ack_i`` without a request, or a second one     Ignored, counted, ``ACK_IGNORED``
    No acknowledge in time, or no recovery              ``full_retrain_o`` until OFF or QUIET
-   Mode change during an export                        Export aborted, ``export_abort`` (section 12.6)
+   Mode change or rate change during an export         Export aborted, ``export_abort`` (section 12.6)
    Export guard fails at the MSE trigger               No export, counted, restart (section 13.5)
    No export within ``TRAIN_LIMIT``                    Restart (section 13.5)
    Restart beyond ``RESTART_LIMIT``                    No export in this TRAIN, ``full_retrain_o``
@@ -1342,33 +1343,39 @@ tap. Tap 1 is limited to ``[-16383, 16383]`` (``|b1| < 2``). A limited tap
 increments ``EXPORT_LIMIT_CNT`` and sets ``SUPER_STATUS.LIMITED``.
 
 The export starts in the cycle ``t0`` after the strobe cycle in which the
-supervisor's trigger holds and the export guard passes (section 13.4). From ``t0`` until a strobe samples
-a mode other than TRAIN, every DFE update is dropped. The first word is on the port from cycle ``t0 + 1``. A
-word transfers in a cycle with ``ex_valid_o`` and ``ex_ready_i`` high, and the
-next word is on the port in the following cycle, so an export takes 192 cycles
-under constant ready. While ``ex_valid_o`` is high and ``ex_ready_i`` low the
+supervisor's trigger holds and the export guard passes (section 13.4). From
+``t0`` until the next strobe that samples a mode other than TRAIN or the next
+flush cycle, every DFE update is dropped. The first word is on the port from
+cycle ``t0 + 1``. A word transfers in a cycle with ``ex_valid_o`` and
+``ex_ready_i`` high, and the next word is on the port in the following cycle,
+so an export takes 192 cycles under constant ready. While ``ex_valid_o`` is high and ``ex_ready_i`` low the
 word is held. ``ex_last_o`` is high with word 191. The coefficient of a word is
 the tap value in the cycle before the word first appears on the port. After
 the last transfer ``ex_valid_o`` falls, ``SUPER_STATUS.DONE`` is set and the
 ``EXPORT_DONE`` event is reported.
 
-A strobe that samples a mode other than TRAIN during an export aborts it:
-``ex_valid_o`` is low from the next cycle, ``SUPER_STATUS.ABORTED`` is set
-and the ``EXPORT_ABORT`` event is reported. The partner has then seen a set
-without ``ex_last_o`` and must discard it. A reset ends an export at once, with
-every export output at its reset value. A reset clears the status bits like
-every other register, so the partner sees only the missing ``ex_last_o``.
+A strobe that samples a mode other than TRAIN during an export aborts it, and
+so does a flush cycle (section 2.2): ``ex_valid_o`` is low from the next
+cycle, ``SUPER_STATUS.ABORTED`` is set and the ``EXPORT_ABORT`` event is
+reported. The partner has then seen a set without ``ex_last_o`` and must
+discard it. A flush ends the export and the freeze because the attempt after
+it initializes the taps again (section 13.3) and a set trained at the old rate
+does not fit the new one. The DFE then adapts again, so a later export sends
+the taps trained since the flush. A reset ends an export at once, with every
+export output at its reset value. A reset clears the status bits like every
+other register, so the partner sees only the missing ``ex_last_o``.
 
 ``ex_pair_o``, ``ex_tap_o``, ``ex_coef_o`` and ``ex_last_o`` are 0 whenever
 ``ex_valid_o`` is low. ``SUPER_STATUS.ACTIVE`` equals ``ex_valid_o``. ``DONE`` and ``ABORTED`` are set
 at the end of the cycle in which their event is reported and cleared at the
 end of ``t0`` of the next export. ``LIMITED`` is cleared only by reset. A last
-word that transfers in a strobe cycle sampling another mode completes the
-export. When the strobe at ``t0`` samples another mode, the export aborts
-before its first word. An export continues across a flush, and its events are
-reported in a flush cycle too. The DFE stays frozen across such a flush until
-a strobe samples a mode other than TRAIN, so a second export in the new TADP
-sends the frozen taps.
+word that transfers in a strobe cycle sampling another mode or in a flush
+cycle completes the export. When the strobe at ``t0`` samples another mode,
+or ``t0`` is a flush cycle, the export aborts before its first word. Export
+events are reported in a flush cycle too. No initialization pulse of section
+13.3 falls in a cycle with ``ex_valid_o`` high, because every entry to TSET
+follows a mode change, a flush or a restart, and no restart is due while an
+export runs (section 13.5).
 
 13 Supervisor
 =============
@@ -1571,8 +1578,9 @@ other strobe cycle, whichever condition fails. With ``FFE_START`` above
 ``FFE_FLOOR``, ``A`` never equals the floor and no export takes place. The
 trigger holds in a strobe cycle that samples TRAIN in which the condition
 holds and ``D + 1 >= EXPORT_DWELL``, and no trigger is judged while an export
-runs. One export is made per TADP phase. An aborted export is not retried
-until TRAIN is entered again.
+runs. One export is made per TADP phase. An export aborted by a mode change
+is not retried until TRAIN is entered again, and one aborted by a flush is
+retried in the TADP phase after the flush.
 
 The export guard is judged in every strobe cycle ``s`` in which the trigger
 holds. When it passes, the export starts in the next cycle (section 12.6).
