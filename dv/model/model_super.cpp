@@ -318,20 +318,22 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
   s.ffe_shift_prev = s.adapt.ffe_shift;
   const int  sampled   = in.mode & 3;
   const bool off_train = strobe && sampled != kModeTrain;
+  // a flush ends the export and the freeze like a strobe leaving TRAIN
+  const bool leave = off_train || flush_now;
 
   // status bits follow the events reported in this cycle
   if (events.export_done)  s.status_done = true;
   if (events.export_abort) s.status_aborted = true;
   if (events.export_limit) s.status_limited = true;
 
-  // export engine; a last transfer in the aborting strobe still completes
+  // export engine; a last transfer in the aborting cycle still completes
   bool advanced = false;
   if (s.ex_valid) {
     if (s.ex_fresh && s.ex_limited) s.limit_event = true;
     if (in.ex_ready && s.ex_index == kExportWords - 1) {
       s.ex_valid   = false;
       s.done_event = true;
-    } else if (off_train) {
+    } else if (leave) {
       s.ex_valid    = false;
       s.abort_event = true;
     } else if (in.ex_ready) {
@@ -341,13 +343,13 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
       advanced     = true;
     }
   }
-  // export start in the cycle after the trigger; a strobe leaving TRAIN in
-  // that cycle aborts it before the first word
+  // export start in the cycle after the trigger; a strobe leaving TRAIN or a
+  // flush in that cycle aborts it before the first word
   if (s.starting) {
     s.starting       = false;
     s.status_done    = false;
     s.status_aborted = false;
-    if (off_train) {
+    if (leave) {
       s.abort_event = true;
     } else {
       s.ex_valid   = true;
@@ -363,7 +365,7 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
     s.exported = true;
     s.dfe_drop = true;
   }
-  if (off_train) s.dfe_drop = false;
+  if (leave) s.dfe_drop = false;
 
   // a disarming phase change below wins over the pulse
   if (s.adapt.dfe_init && s.adapt.preset) s.b1_armed = true;

@@ -200,7 +200,7 @@ class Model {
     bool freeze = freeze_;
     if (j.start) {
       freeze = true;
-    } else if (in.strobe && in.mode != kModeTrain) {
+    } else if (in.flush || (in.strobe && in.mode != kModeTrain)) {
       freeze = false;
     }
 
@@ -553,7 +553,7 @@ struct Bench {
     // export engine stand-in: busy from the cycle after the start
     if (busy_left > 0) --busy_left;
     if (exp.start) busy_left = uniform(1, 250);
-    if (in.strobe && in.mode != kModeTrain) busy_left = 0;
+    if (in.flush || (in.strobe && in.mode != kModeTrain)) busy_left = 0;
     if (in.strobe) in.cur_mode = in.mode;
     ++cycles;
   }
@@ -886,6 +886,44 @@ static void case_progress_bound(Bench& b) {
   }
 }
 
+// A flush in TRAIN ends the export freeze, whether the export still streams
+// (the engine aborts it) or has completed, so the DFE adapts again after the
+// new start and the next TADP exports again.
+static void case_flush_export(Bench& b) {
+  for (int streaming = 0; streaming < 2; ++streaming) {
+    for (int preset = 0; preset < 2; ++preset) {
+      b.in.cfg = small_config();
+      b.in.cfg.preset_en = preset;
+      b.reset(SCHED_AP_BUILD ? 1 : 0);
+      b.set_mse(0x100);
+      b.in.mode = kModeTrain;
+      const int64_t e0 = b.exports;
+      b.until([&] { return b.exports > e0; }, 400);
+      b.busy_left = streaming ? 100000 : 3;
+      b.run_strobes(20);
+      b.want(!b.last.dfe_upd, "DFE updates run after the export start");
+      b.want(b.in.busy == bool(streaming), "export stand-in state before the flush");
+
+      const int64_t c0 = b.cursor_inits, p0 = b.preset_inits;
+      b.change_rate(SCHED_AP_BUILD ? 2 : 1);
+      b.step();
+      b.want(b.in.flush, "flush cycle not reached");
+      b.step();
+      b.want(!b.in.busy, "export still running after the flush");
+      b.until([&] { return b.model.phase() == kTadp; }, 400);
+      b.want(b.cursor_inits - c0 == 1 - preset && b.preset_inits - p0 == preset, "one start after the flush");
+      bool resumed = false;
+      const int64_t e1 = b.exports;
+      for (int i = 0; i < 400 && b.exports == e1; ++i) {
+        b.step();
+        resumed = resumed || b.last.dfe_upd;
+      }
+      b.want(resumed, "no DFE update between the flush and the next export");
+      b.want(b.exports == e1 + 1, "no export in the TADP after the flush");
+    }
+  }
+}
+
 // ============================================================================
 // Random run
 // ============================================================================
@@ -1005,6 +1043,7 @@ int main(int argc, char** argv) {
       {"b1_attempt", case_b1_attempt},
       {"train_limit", case_train_limit},
       {"progress_bound", case_progress_bound},
+      {"flush_export", case_flush_export},
       {"random", random_run},
   };
   if (argc > 1 && std::string(argv[1]) == "--list") {
