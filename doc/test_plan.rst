@@ -42,8 +42,9 @@ to the export, select the cursor-only and the preset start, check that the
 first FFE update of TADP reads ``FFE_START`` after reset and after a restart,
 fail each guard rule on one pair until the stop, run attempts without a DFE
 preset start in which the B1 rule must not apply, reach the training limit in
-TDFE and in TADP, and place the stop on the exact strobe of the progress bound
-of section 13.5 for three sets of limits. The assertion ``a_train_progress``
+TDFE and in TADP, place the stop on the exact strobe of the progress bound
+of section 13.5 for three sets of limits, and flush in TRAIN during and after
+an export, after which the DFE must adapt again and the next TADP export. The assertion ``a_train_progress``
 checks the same bound in every case. A random run of both builds then draws modes, rates, flushes, the
 configuration, the MSE and the guard measures, and must reach an export, a
 guard failure, a restart, a stop and both starts. Every output is compared
@@ -223,6 +224,12 @@ own tests.
    * - ``export_abort_quiet``, ``export_abort_off``, ``export_abort_reset``
      - An export aborted by a mode change or a reset in mid-stream, with the
        status bits, the interrupt and the next export after the abort.
+   * - ``export_flush_abort``, ``export_flush_done``, ``export_flush_preset_ap``
+     - A rate change in TRAIN while an export streams and after it has
+       completed: the flush aborts the running export, the DFE taps move
+       again in the next TADP, and the second export sends taps trained
+       since the flush, not the cursor-only or preset start, equal to the
+       taps read back.
    * - ``apb_reset_begun``, ``regs_new``
      - APB accesses begun one, two and several cycles before reset ends, and
        the new registers, shadows, live copies and counters.

@@ -345,4 +345,116 @@ static void export_taps_hold(Bench& b) {
 TB_TEST(export_taps_hold) { export_taps_hold(b); }
 TB_TEST(export_taps_hold_ap) { export_taps_hold(b); }
 
+// ============================================================================
+// T11: a flush in TRAIN ends the export and the freeze
+// ============================================================================
+
+static int other_rate() { return kApBuild ? k5G : k2G5; }
+
+static std::array<int32_t, 4> read_probes(Bench& b) {
+  static const int kProbe[4][2] = {{0, 1}, {0, 2}, {3, 17}, {3, 48}};
+  std::array<int32_t, 4> words{};
+  for (int i = 0; i < 4; ++i) words[i] = static_cast<int32_t>(b.coef_read(sreg::dfe_word(kProbe[i][0], kProbe[i][1])));
+  return words;
+}
+
+static void export_flush(Bench& b, bool streaming, bool preset) {
+  bring_up(b, slow_rate());
+  super_channel(b);
+  export_setup(b, 6, 300);
+  TapSet taps{};
+  for (int p = 0; p < kPairs; ++p)
+    for (int k = 1; k <= kThpTaps; ++k) taps[p][k] = static_cast<int>(b.rng() % 801) - 400;
+  write_dfe_taps(b, taps);
+
+  // start of the attempt after the flush: zero taps, or the preset words
+  TapSet start{};
+  if (preset) {
+    for (int p = 0; p < kPairs; ++p)
+      for (int k = 1; k <= kThpTaps; ++k) {
+        start[p][k] = static_cast<int>(b.rng() % 801) - 400;
+        b.coef_write(reg::dfe_preset_word(p, k), static_cast<uint32_t>(start[p][k] * 256) & 0xFFFFFF);
+      }
+  }
+  enter_tadp(b);
+
+  // the DFE adapts for the dwell, then exports and freezes
+  b.export_ready_prob = streaming ? 0.2 : 1.0;
+  b.write(sreg::kAdaptCtrl, sreg::kSchedEn | sreg::kDfeEn);
+  for (uint64_t end = b.cycle + 40000; b.exports.open_words() < 20 && b.exports.complete() == 0;) {
+    b.step();
+    if (b.cycle > end) b.fail("first export did not start");
+  }
+  if (!streaming) {
+    wait_export(b, 1, 20000);
+    const std::array<int32_t, 4> frozen = read_probes(b);
+    b.run_strobes(200);
+    b.check(read_probes(b) == frozen, "DFE taps moved after the export in TRAIN");
+  }
+  b.write(reg::kIrqStatus, sreg::kIrqExportDone | sreg::kIrqExportAbort);
+  if (preset) b.write(sreg::kAdaptCtrl, sreg::kSchedEn | sreg::kDfeEn | reg::kPresetEn);
+  const int before = b.exports.complete();
+
+  // the strobe that samples the new rate, then the flush cycle
+  b.set_rate(other_rate());
+  for (uint64_t end = b.cycle + 16; b.rate() != other_rate();) {
+    b.step();
+    if (b.cycle > end) b.fail("rate change not taken");
+  }
+  b.check(b.out.ex_valid == streaming, "export state at the rate-change strobe");
+  b.step();
+  b.step();
+  b.check(!b.out.ex_valid, "ex_valid_o high in the cycle after the flush cycle");
+  b.run(8);
+  const uint32_t status = b.read(sreg::kSuperStatus);
+  const uint32_t irq = b.read(reg::kIrqStatus) & (sreg::kIrqExportDone | sreg::kIrqExportAbort);
+  if (streaming) {
+    b.check(b.exports.complete() == 0, "the partner saw a complete set across the flush");
+    b.check((status & (sreg::kActive | sreg::kDone | sreg::kAborted)) == sreg::kAborted,
+            "SUPER_STATUS " + std::to_string(status) + " after the flush abort");
+    b.check(irq == sreg::kIrqExportAbort, "EXPORT_ABORT not alone in IRQ_STATUS after the flush abort");
+  } else {
+    b.check(b.exports.complete() == before, "set count changed at the flush");
+    b.check((status & (sreg::kActive | sreg::kDone | sreg::kAborted)) == sreg::kDone,
+            "SUPER_STATUS " + std::to_string(status) + " after a flush that followed the export");
+    b.check(irq == 0, "an export event at a flush with no export running");
+  }
+
+  // the new attempt starts again and the DFE adapts
+  wait_phase(b, kPhTadp, 20000);
+  const std::array<int32_t, 4> early = read_probes(b);
+  b.run_strobes(100);
+  b.check(b.exports.complete() == before && !b.out.ex_valid, "second export before the update check");
+  b.check(read_probes(b) != early, "DFE taps frozen in the TADP after the flush");
+
+  // the second export sends the taps trained since the flush
+  b.export_ready_prob = 0.5;
+  wait_export(b, before + 1, 40000);
+  b.run(4);
+  b.check(b.exports.discarded() == (streaming ? 1 : 0), "aborted set not discarded by the partner");
+  int trained[kPairs] = {};
+  for (int p = 0; p < kPairs; ++p)
+    for (int k = 1; k <= kThpTaps; ++k) {
+      const int filt = static_cast<int32_t>(b.coef_read(sreg::dfe_word(p, k))) >> 8;
+      const int sent = b.exports.taps()[p][k];
+      if (export_value(k, filt) != sent)
+        b.fail("DFE pair " + std::to_string(p) + " tap " + std::to_string(k) + " reads " + std::to_string(filt) +
+               " after exporting " + std::to_string(sent));
+      if (sent != export_value(k, start[p][k])) ++trained[p];
+    }
+  int total = 0;
+  for (int p = 0; p < kPairs; ++p) {
+    b.check(trained[p] > 0, "pair " + std::to_string(p) + " exported the start of the attempt after the flush");
+    total += trained[p];
+  }
+  b.figure("trained_taps_second_export", total, "");
+  const uint32_t done = b.read(sreg::kSuperStatus);
+  b.check((done & (sreg::kActive | sreg::kDone | sreg::kAborted)) == sreg::kDone,
+          "SUPER_STATUS " + std::to_string(done) + " after the second export");
+}
+
+TB_TEST(export_flush_abort) { export_flush(b, true, false); }
+TB_TEST(export_flush_done) { export_flush(b, false, false); }
+TB_TEST(export_flush_preset_ap) { export_flush(b, true, true); }
+
 }  // namespace tb
