@@ -1348,11 +1348,11 @@ supervisor's trigger holds and the export guard passes (section 13.4). From
 flush cycle, every DFE update is dropped. The first word is on the port from
 cycle ``t0 + 1``. A word transfers in a cycle with ``ex_valid_o`` and
 ``ex_ready_i`` high, and the next word is on the port in the following cycle,
-so an export takes 192 cycles under constant ready. While ``ex_valid_o`` is high and ``ex_ready_i`` low the
-word is held. ``ex_last_o`` is high with word 191. The coefficient of a word is
-the tap value in the cycle before the word first appears on the port. After
-the last transfer ``ex_valid_o`` falls, ``SUPER_STATUS.DONE`` is set and the
-``EXPORT_DONE`` event is reported.
+so an export takes 192 cycles under constant ready. While ``ex_valid_o`` is
+high and ``ex_ready_i`` low the word is held. ``ex_last_o`` is high with
+word 191. The coefficient of a word is the tap value in the cycle before the
+word first appears on the port. After the last transfer ``ex_valid_o`` falls,
+``SUPER_STATUS.DONE`` is set and the ``EXPORT_DONE`` event is reported.
 
 A strobe that samples a mode other than TRAIN during an export aborts it, and
 so does a flush cycle (section 2.2): ``ex_valid_o`` is low from the next
