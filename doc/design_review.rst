@@ -891,8 +891,8 @@ finding without a fix is also listed in the known issues.
    * - T11
      - low
      - After an export and a flush in TRAIN the DFE stays frozen, so a second export can send the untrained preset.
-     - None in this release.
-     - Not tested
+     - A flush cycle aborts a running export like a strobe that leaves TRAIN and ends the DFE freeze, so the attempt after the flush trains the DFE again and its export sends the taps trained since the flush (Interface Specification, section 12.6). Assertions in ``dk_sched``, ``dk_export`` and ``dk_super`` check that a flush ends the freeze and the export and that no initialization pulse falls while an export streams.
+     - ``export_flush_abort``, ``export_flush_done``, ``export_flush_preset_ap``, case ``flush_export`` of ``make test-sched``, the export proof of ``make formal``
    * - T12
      - low
      - The guard is thin in some cases: without a preset start the ``hold_pc`` lock passes both remaining rules, and the early lock's gain straddles ``GAIN_MIN``.
