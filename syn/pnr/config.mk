@@ -59,16 +59,34 @@ endif
 
 include $(PNR_DIR)/../flow.mk
 
-# The two macros are 166.6 um tall and make up most of the unit's area, so
-# a square core at the usual utilization would be shorter than a macro.
+# The two banks are 166.6 um tall with every pin on one long side and the
+# clock pin at one end. They face each other across a channel that holds
+# the cells and the pins, with both clock pins and clk_i at its foot
+# (ckpt_macros.tcl, ckpt_io.tcl), so the registers sit within about 20 by
+# 40 um of the clock pin. The core is twice as tall as wide to fit a bank.
 #
-# The clock tree delays the macro clock pins to balance them, which leaves
-# the 50 ps hold time of the macro data pins close to zero slack after the
-# repair at global routing. A hold margin keeps it positive after detailed
-# routing (the first run ended at -1.5 ps at the fast corner without it).
+# Every input has a 20 ps minimum delay against the ideal clock, so hold
+# buffers must make up each register's clock latency. On a 219 um square
+# core at 15 % utilization clk_i sat 143 um from the register tree and the
+# latency came to 342 ps at WC, more than the 1,322 hold buffers the repair
+# may insert could make up.
+#
+# The clock tree is one tree for the registers and the banks, and is not
+# padded at the bank clock pins to the register latency. The read data
+# leaves a bank 218 ps after its clock, so the early bank clock costs no
+# hold slack. Sink clusters of up to 30 flops within 40 um bring the skew
+# at WC from 55 to 13 ps.
+#
+# A 20 ps hold margin keeps the hold slack positive after detailed routing.
 ifeq ($(UNIT),ckpt)
-export CORE_UTILIZATION     = 15
+export CORE_UTILIZATION     = 40
+export CORE_ASPECT_RATIO    = 2
 export HOLD_SLACK_MARGIN    = 20
+export MACRO_PLACEMENT_TCL  = $(PNR_DIR)/ckpt_macros.tcl
+export IO_CONSTRAINTS       = $(PNR_DIR)/ckpt_io.tcl
+export CTS_ARGS             = -sink_clustering_enable -repair_clock_nets \
+                              -no_insertion_delay -sink_clustering_size 30 \
+                              -sink_clustering_max_diameter 40
 endif
 
 # The supervisor reads the DFE taps of every pair, so its 4,105 ports need a
