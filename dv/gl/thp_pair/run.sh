@@ -26,7 +26,11 @@ if [[ -z $netlist ]]; then
     fi
   done
 fi
-if [[ -z $netlist || ! -f $netlist ]]; then
+if [[ -n ${GL_NETLIST:-} && ! -f $GL_NETLIST ]]; then
+  echo "gl-unit: no netlist $GL_NETLIST" >&2
+  exit 1
+fi
+if [[ -z $netlist ]]; then
   echo "gl-unit: no netlist of dk_thp_pair (looked for $pnr and $layout)" >&2
   exit 1
 fi
