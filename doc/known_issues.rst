@@ -163,11 +163,6 @@ weaknesses found by probes and by reasoning.
        of the failed attempt, so the next attempt can fall into the same
        lock (Design Review, T8). The restart limit then ends the search with
        the full-retrain request.
-   * - Second export after a flush in TRAIN
-     - After an export and a flush in TRAIN the DFE stays frozen, and the
-       preset start of the new attempt loads it, so a second export in the
-       same TRAIN can send the untrained preset (Design Review, T11). Not
-       tested.
    * - Preset writes during a snapshot
      - A preset word written in DATA abandons a running snapshot like any
        other bus write, although presets are not checkpointed (Design
@@ -324,6 +319,15 @@ weaknesses found by probes and by reasoning.
        measured only for the units laid out (README, Layout). The synthesis
        figures of the other units are taken before placement with ideal
        clocks and 500 ps port budgets.
+   * - Gate-level unit benches
+     - The benches of ``make gl-unit-<unit>`` drive a unit's own ports, whose
+       timing between units the Interface Specification does not give. The
+       canceller benches take the replica latency from the package constant
+       and assume that history index ``i`` is the code ``i`` positions behind
+       the newest, visible from the cycle after its write. They hold the
+       adjoint error at 0, so only the QUIET error source adapts, and they
+       run one seed of the full build. The DFE bench flushes only with no
+       vector in flight.
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
        models and no delays, so it shows X propagation only, not timing.

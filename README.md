@@ -284,13 +284,14 @@ parameters that `syn/pnr/config.mk` sets.
 
 | Unit | Layout size | Parameters |
 |------|-------------|------------|
-| `dk_rxcond`, `dk_slicer`, `dk_dfe` | Full build, one pair | `ApBuild 0` |
+| `dk_rxcond`, `dk_slicer` | Full build, one pair | `ApBuild 0` |
 | `dk_timing`, `dk_regs`, `dk_super` | Full build, whole unit | `ApBuild 0` |
 | `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros | `ApBuild 0` |
 | `dk_echo` | Full build, one pair, 8 taps | `ApBuild 0 EchoTaps 8` |
 | `dk_next` | Full build, one pair, one 8-tap canceller of the three, on an 89-code history | `ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1` |
 | `dk_thp_pair` | One pair's precoder recursion and output stages, two lanes, 4 taps | `Lanes 2 Taps 4` |
-| `dk_ffe` | None. Its tap count is not a parameter of the RTL yet | |
+| `dk_dfe` | Full build, one pair, 22 taps | `ApBuild 0 Taps 22` |
+| `dk_ffe` | Full build, one pair, 8 taps, synthesized only | `ApBuild 0 Taps 8` |
 
 A reduced size has the register stages and control logic of the full size.
 Each replica tree keeps its three register stages, with 4 levels of 3:2
@@ -312,6 +313,25 @@ logic and the bus port are unchanged. The following differences remain:
   of two products and of one and the output stages, with 4 accumulator taps
   instead of 48. The shadow set and the preparation engine stay in `dk_thp`
   and are not in the pair.
+- `dk_dfe` keeps 22 of its 48 taps. The feedback tree, the candidate
+  selection across the lanes, the update with its saturation, the gain
+  measure, the presets with the `b1` latch and the bus port keep the
+  register stages of the full size. The carry-save trees of the older taps
+  reduce 20 and 19 operands instead of 46 and 45, with 7 and 6 levels of
+  3:2 compressors instead of 9, so the slack into the head registers of the
+  layout does not stand for the deeper tree of the full size. The bus map
+  keeps its full ranges, and tap and preset words 23 to 48 of a pair give no
+  hit. The update window keeps its 24 vectors.
+- `dk_ffe` keeps 8 of its 24 taps with every stage of the full size: the
+  product, group, half and result stages with the modulo path, the update
+  with its annealed step and four preconditioner passes, the adjoint, the
+  presets, the main-tap measure and the bus port. Each half of the adder
+  tree sums one group of four products instead of three, and the adjoint
+  tree takes 9 operands instead of 25. The adjoint window, the flag window
+  and the output pipeline keep their full length, because the cancellers
+  expect the adjoint error at the full-size latency. At 124,084 cells, about
+  15,000 a tap, the unit still does not fit these machines, so it is
+  synthesized and simulated at this size but not laid out.
 
 The table below gives the rule that each size parameter must meet.
 Elaboration stops with an error on a value that breaks it.
@@ -323,6 +343,8 @@ Elaboration stops with an error on a value that breaks it.
 | `EchoTaps` | `dk_next` | At least `NextTaps`, so the histories cover the largest update window |
 | `Cancellers` | `dk_next` | 1 to 3 |
 | `Taps` | `dk_thp_pair` | At least twice `Lanes` |
+| `Taps` | `dk_dfe` | From twice the lane count to 48 |
+| `Taps` | `dk_ffe` | A multiple of 8 from 8 to 24 |
 
 The table below lists synthesis and slow-corner timing of the reduced units
 at their layout size, from the layout config and its SDC, whose maximum port
@@ -333,8 +355,10 @@ delays equal the 500 ps budgets of the synthesis tables above.
 | `dk_echo`, 8 taps | 35,169 | +574 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_LAYOUT=1` |
 | `dk_next`, one 8-tap canceller | 29,980 | +564 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_LAYOUT=1` |
 | `dk_thp_pair`, 4 taps | 35,897 | +266 ps | `level_i` to the level-term register of lane 1 (the recursion loop +456 ps) | `make syn-thp_pair UNIT_LAYOUT=1` |
+| `dk_dfe`, 22 taps | 31,140 | +699 ps | `ffe_valid_i` to a head register of the feedback tree | `make syn-dfe UNIT_LAYOUT=1` |
+| `dk_ffe`, 8 taps | 124,084 | +486 ps | a preconditioner pass register to the next pass | `make syn-ffe UNIT_LAYOUT=1` |
 
-From the same flow, `dk_next` with three 8-tap cancellers gave 87,742 cells
+From the same flow, `dk_dfe` gave 28,417 cells at 20 taps, 33,635 at 24 and 37,922 at 28, and `dk_next` with three 8-tap cancellers gave 87,742 cells
 at +536 ps and `dk_thp_pair` with 8 taps 56,194 cells at +292 ps.
 
 The table below lists the units laid out from the RTL of this release
