@@ -15,21 +15,15 @@ is not built.
    * - Item
      - Effect
    * - Layout (``make pnr``)
-     - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, and
-       ``make gl-reset-<unit>`` checks a unit netlist out of reset.
-       ``dk_rxcond``, ``dk_slicer``, ``dk_timing``, ``dk_regs`` and
-       ``dk_echo`` (8 taps) are laid out from the RTL of this release with positive slack at both corners,
-       no DRC and no unrouted net (README, Layout). ``dk_ckpt`` stopped in
-       the clock tree step at the flow's limit on hold buffers, with
-       -91.2 ps of hold slack left after 1,322 buffers. ``dk_super``,
-       ``dk_next`` and ``dk_thp_pair`` had not finished, and
-       ``dk_dfe`` (57,749 cells, about 18 GB) was not started. The
-       cancellers and the precoder pair are laid out with fewer taps, and
-       ``dk_next`` with one of its three cancellers, because three
-       cancellers of 8 taps, the fewest the round robin allows, synthesize
-       to 87,742 cells. Their fan-out paths are shorter than at full size.
-       ``dk_ffe`` has no layout size, because its tap count is not a
-       parameter of the RTL yet. The whole block is not laid out.
+     - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time. The
+       whole block is not laid out, and the cancellers, the precoder pair and
+       the DFE are laid out at reduced tap counts (README, Layout), so their
+       fan-out paths and the deeper trees of the full size are not timed
+       after routing. ``dk_ffe`` is not laid out: at 8 taps, its smallest
+       size, it synthesizes to 124,084 cells at +485.6 ps
+       (``make syn-ffe UNIT_LAYOUT=1``), beyond what these machines route,
+       so its gate-level test runs on the synthesized netlist. ``dk_super``
+       was laid out from the RTL before a flush cycle ended the export.
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the
@@ -327,7 +321,10 @@ weaknesses found by probes and by reasoning.
        the newest, visible from the cycle after its write. They hold the
        adjoint error at 0, so only the QUIET error source adapts, and they
        run one seed of the full build. The DFE bench flushes only with no
-       vector in flight.
+       vector in flight. The precoder pair bench compares its codes two
+       clocks after the input vector, a latency that was read from the RTL
+       at the pair's ports, because no document gives it. Its recursion and
+       codes come from the Interface Specification, section 4.2.
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
        models and no delays, so it shows X propagation only, not timing.

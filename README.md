@@ -6,7 +6,8 @@ precodes PAM16 with the link partner's Tomlinson-Harashima coefficients,
 cancels its own echo and the near-end crosstalk of the other three pairs,
 equalizes the cable and slices PAM16 decisions. A timing loop drives one phase
 word per pair. The block runs on one 400 MHz clock and is written in
-SystemVerilog for ASAP7.
+SystemVerilog for ASAP7. This is release 1.0, which the version fields of the
+`ID` register give.
 
 ```
               tx idx    +--------+  DAC codes                                   dac_data_o
@@ -127,9 +128,10 @@ prints its wall and CPU time at the end.
 | `make mutants` | Runs the mutant table (deliberate test bugs, 36 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
-| `make pnr` | Layout of every unit that has a layout size, one after the other, and the layout summary |
+| `make pnr` | Layout of every unit that fits these machines, one after the other, and the layout summary |
 | `make pnr-<unit>` | Layout of one unit and its summary line |
 | `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
+| `make gl-unit-<unit>` | Gate-level test of `dk_echo`, `dk_next`, `dk_ffe`, `dk_dfe` or `dk_thp_pair` at its layout size in its own bench |
 | `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
 One run of `.ci/run` on a clean clone of this release, on an 8-core machine
@@ -372,25 +374,30 @@ The table below lists the units laid out from the RTL of this release
 | `dk_timing` | whole | 42,814 | 5,041.7 | +65.1 | +64.8 | +1,174.0 | +29.1 | 0 | 0 | `make pnr-timing` |
 | `dk_regs` | whole | 13,288 | 1,737.8 | +1,018.6 | +51.0 | +1,508.0 | +20.3 | 0 | 0 | `make pnr-regs` |
 | `dk_echo` | one pair, 8 taps | 36,715 | 4,676.1 | +221.7 | +49.2 | +1,191.0 | +13.9 | 0 | 0 | `make pnr-echo` |
+| `dk_next` | one pair, one 8-tap canceller | 31,125 | 3,851.0 | +239.3 | +65.8 | +1,187.1 | +27.4 | 0 | 0 | `make pnr-next` |
+| `dk_ckpt` | two banks | 2,897 | 7,131.5 | +1,304.9 | +58.6 | +1,693.5 | +7.9 | 0 | 0 | `make pnr-ckpt` |
+| `dk_super` | whole | 21,048 | 2,030.8 | +121.0 | +67.5 | +1,172.5 | +30.8 | 0 | 0 | `make pnr-super` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
 accumulator.
 
-`dk_ckpt` did not complete. Its clock tree repair stopped at the flow's
-limit on inserted buffers: 316 endpoints had hold violations of up to
--314.7 ps before repair, mostly the registers that take the APB request
-and the snapshot code straight from the ports, and -91.2 ps remained after
-1,322 hold buffers. The macros deepen the clock tree, while the SDC's
-minimum input delays carry no clock latency. An earlier layout of the unit,
-before its bus request left from a register, passed with +60.1 ps of hold
-slack.
+`dk_ckpt` is laid out on a 96 by 190 um die, with its two banks facing each
+other across a channel that holds the cells and the pins. `clk_i` and both
+bank clock pins sit at the foot of the channel, and one clock tree with no
+delay buffers in front of the bank clock pins gives 95 to 125 ps of latency
+at WC. Every input has a 20 ps minimum delay against the ideal clock, so the
+hold repair must make up each register's clock latency. On the square core
+of the earlier run the latency came to 342 ps, and the repair stopped at the
+flow's buffer limit with -91.2 ps left. The unit's pins lie along 42 um of
+one edge, which the floorplan of the whole block must allow.
 
-`dk_super`, `dk_next` and `dk_thp_pair` were started and had not finished
-when this release was made. The first run of `dk_super` stopped at pin
-placement, because its 4,105 ports did not fit the perimeter of a core at
-the usual utilization, and it was started again on a larger core. `dk_dfe` has a layout size and was not
-started, because at 57,749 cells it needs about 18 GB. `dk_ffe` has no
-layout size.
+The `dk_super` layout was made from the RTL before a flush cycle ended the
+export (one condition in `dk_export` and one term of the export freeze in
+`dk_sched`). The first two runs of its detailed routing were stopped by the
+machine's out-of-memory killer, and its first run stopped at pin placement,
+because its 4,105 ports need the perimeter of a core at 10 % utilization.
+The routed `dk_regs` predates the split of the `ID` value into its fields,
+which gives the same constant.
 
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
