@@ -13,30 +13,12 @@ set -euo pipefail
 
 repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 here=$repo/dv/gl/thp_pair
-tmp=${TMPDIR:-/tmp}
-pnr=${PNR_DIR:-$tmp/dk_pnr}/thp_pair/results/asap7/dk_thp_pair/base/6_final.v
-layout=${SYN_DIR:-$tmp/dk_syn/thp_pair_layout}/results/asap7/dk_thp_pair/base/1_2_yosys.v
+source "$repo/dv/gl/gl_unit_lib.sh"
 
-netlist=${GL_NETLIST:-}
-if [[ -z $netlist ]]; then
-  for candidate in "$pnr" "$layout"; do
-    if [[ -f $candidate ]]; then
-      netlist=$candidate
-      break
-    fi
-  done
-fi
-if [[ -n ${GL_NETLIST:-} && ! -f $GL_NETLIST ]]; then
-  echo "gl-unit: no netlist $GL_NETLIST" >&2
-  exit 1
-fi
-if [[ -z $netlist ]]; then
-  echo "gl-unit: no netlist of dk_thp_pair (looked for $pnr and $layout)" >&2
-  exit 1
-fi
+gl_netlist thp_pair
 
 # layout size
-size=$(sed -n 's/^size_thp_pair *:= *//p' "$repo/syn/pnr/config.mk")
+gl_size thp_pair
 lanes=$(sed -n 's/.*Lanes \([0-9]*\).*/\1/p' <<< "$size")
 taps=$(sed -n 's/.*Taps \([0-9]*\).*/\1/p' <<< "$size")
 if [[ -z $lanes || -z $taps ]]; then
@@ -46,24 +28,7 @@ fi
 echo "gl-unit: dk_thp_pair (Lanes $lanes, Taps $taps) from $netlist"
 
 build=$repo/${BUILD_DIR:-build}/gl/thp_pair
-mkdir -p "$build/cells"
-
-# cell functions, typical corner
-lib=$FLOW_HOME/platforms/asap7/lib/NLDM
-read_cells=""
-for name in AO_RVT_TT_nldm_211120 INVBUF_RVT_TT_nldm_220122 OA_RVT_TT_nldm_211120 \
-            SIMPLE_RVT_TT_nldm_211120; do
-  [[ -f $build/cells/$name.lib ]] || zcat "$lib/asap7sc7p5t_$name.lib.gz" > "$build/cells/$name.lib"
-  read_cells+="read_liberty -ignore_miss_func $build/cells/$name.lib; "
-done
-read_cells+="read_liberty -ignore_miss_func $lib/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib; "
-
-# netlist to logic in the RTL port list
-yosys -q -l "$build/yosys.log" -p "$read_cells read_verilog $netlist; \
-  hierarchy -top dk_thp_pair; flatten; opt_clean -purge; rename dk_thp_pair dk_thp_pair_gl; \
-  write_verilog -noattr $build/dk_thp_pair_gl.v"
-python3 "$repo/dv/gl/gl_wrap.py" "$repo/rtl/thp/dk_thp_pair.sv" thp_pair dk_thp_pair_gl \
-  "$build/dk_thp_pair.sv"
+gl_logic thp_pair "$repo/rtl/thp/dk_thp_pair.sv" "$build"
 
 # bench
 OBJCACHE=$(command -v ccache || true) verilator --cc --exe --build -j "${TB_VJOBS:-3}" \
