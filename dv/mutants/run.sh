@@ -3,10 +3,13 @@
 # run.sh : applies mutants to a copy of rtl/ and runs their tests
 # ============================================================================
 #
-# Usage: run.sh [-t TABLE] [-w WORKDIR] [-j JOBS] [ID ...]
+# Usage: run.sh [-t TABLE] [-w WORKDIR] [-j JOBS] [-b BUILD_DIR] [ID ...]
 #   TABLE      mutant table (default: dv/mutants/mutants.tsv)
 #   WORKDIR    scratch folder for the copies and builds (default: mktemp -d)
-#   JOBS       rows run side by side (default: MUTANT_JOBS or the cores)
+#   JOBS       rows run side by side (default: MUTANT_JOBS or half the cores)
+#   BUILD_DIR  top-level harnesses of the unmutated baseline, made there from
+#              rtl/ itself when out of date (default: built in WORKDIR from the
+#              snapshot)
 #   ID         rows to run (default: every row)
 #
 # Targets: test-<unit> runs a unit testbench, top-<build>:<test> builds the
@@ -15,18 +18,10 @@
 # and after the mutation, with its default parameters and each listed set of
 # overrides (<param>=<value> joined by +).
 #
-# Harnesses of the copies are compiled at MUTANT_OPT (default -O1) and
-# verilated with MUTANT_VFLAGS (default -fno-dfg). The DFG pass numbers its
-# temporaries across the whole design, so with it nearly every mutation
-# renames members of the model headers and each copy recompiles the whole
-# model. Without it a copy recompiles only the files of the changed logic,
-# and the unmutated copy, built first, leaves every other object in the
-# compiler cache. With so little to compile per copy, -O1 costs less than
-# the longer target tests at -O0.
-#
-# With DK_SLOTS naming a folder of lock files, each row and each baseline
-# test holds one of them while it runs, so the table shares the cores with
-# the other pools of the run.
+# Harnesses of the copies are compiled at MUTANT_OPT (default -O0). Nearly
+# every mutation changes the model header, so each copy recompiles the whole
+# model, and at -O0 that takes about a third of the -O2 time while the short
+# target tests still run in seconds to minutes.
 #
 # Each row is applied to a private copy of rtl/. The rest of the repository is
 # linked into the copy, so the test target builds the mutated RTL.
@@ -46,12 +41,13 @@ repo="$(cd "$here/../.." && pwd)"
 table="$here/mutants.tsv"
 work=""
 limit="${MUTANT_TIMEOUT:-1800}"
-cflags_opt="${MUTANT_OPT:--O1}"
-jobs="${MUTANT_JOBS:-$(nproc)}"
-vflags="${MUTANT_VFLAGS:--fno-dfg}"
+cflags_opt="${MUTANT_OPT:--O0}"
+jobs="${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}"
 
-while getopts "t:w:j:" opt; do
+base_build=""
+while getopts "t:w:j:b:" opt; do
   case "$opt" in
+    b) base_build="$(mkdir -p "$OPTARG" && cd "$OPTARG" && pwd)" ;;
     t) table="$OPTARG" ;;
     w) work="$OPTARG" ;;
     j) jobs="$OPTARG" ;;
@@ -85,7 +81,10 @@ export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$work}"
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
-# The copies build without coverage and write no coverage data.
+# The copies build without coverage and write no coverage data. The baseline
+# harnesses of BUILD_DIR keep the caller's COVERAGE setting, so they are
+# shared with the suite.
+base_coverage="${COVERAGE:-0}"
 export COVERAGE=0
 unset DK_COV_DIR
 
@@ -199,12 +198,12 @@ run_target() {
       local build="${target%%:*}" test="${target#*:}"
       build="${build#top-}"
       if ! timeout "$limit" make -C "$shadow" -f dv/tb/tb.mk BUILD_DIR="$shadow/build" COVERAGE=0 \
-           TB_OPT="$cflags_opt" TB_VFLAGS="$vflags" "$shadow/build/top_$build/Vtb" > "$log" 2>&1; then
+           TB_OPT="$cflags_opt" "$shadow/build/top_$build/Vtb" > "$log" 2>&1; then
         echo build-error
         return
       fi
       timeout "$limit" python3 "$shadow/dv/tests/run_tests.py" --build-dir "$shadow/build" \
-        --jobs 1 --slots "" --only "$test" >> "$log" 2>&1
+        --jobs 1 --only "$test" >> "$log" 2>&1
       if [ $? -eq 124 ]; then echo timeout; else top_verdict "$test" "$log"; fi
       return
       ;;
@@ -229,10 +228,9 @@ run_target() {
 }
 
 # ---- baseline per target of the chosen rows
-# One unmutated copy serves every target. Each top-level harness is built
-# first, because the rows take their unchanged objects from it through the
-# cache. It builds with a quarter of the jobs, beside the coverage builds. Its tests and the unit baselines then run beside the
-# rows, and a row whose target fails its baseline is counted as skipped.
+# One unmutated copy serves every target. Each harness is built once, and the
+# top-level tests run side by side in one runner call. Harnesses taken from
+# BUILD_DIR are linked into the copy, so the runner logs stay in WORKDIR.
 declare -A baseline built
 make_shadow "$work/base"
 targets="$(awk -F'\t' -v wanted="$wanted" '
@@ -242,69 +240,50 @@ targets="$(awk -F'\t' -v wanted="$wanted" '
 top_tests=()
 for target in $targets; do
   case "$target" in
+    netlist:*) baseline[$target]=survived ;;
     top-*:*)
       build="${target%%:*}"
       build="${build#top-}"
       top_tests+=("${target#*:}")
       if [ -z "${built[$build]:-}" ]; then
-        make -C "$work/base" -f dv/tb/tb.mk BUILD_DIR="$work/base/build" TB_OPT="$cflags_opt" \
-          TB_VFLAGS="$vflags" TB_VJOBS="$(( (jobs + 3) / 4 ))" COVERAGE=0 "$work/base/build/top_$build/Vtb" \
-          > "$work/base-top_$build.log" 2>&1
-        built[$build]=$?
+        if [ -z "$base_build" ]; then
+          make -C "$work/base" -f dv/tb/tb.mk BUILD_DIR="$work/base/build" TB_OPT="$cflags_opt" COVERAGE=0 \
+            "$work/base/build/top_$build/Vtb" > "$work/base-top_$build.log" 2>&1
+          built[$build]=$?
+        else
+          make -C "$repo" -f dv/tb/tb.mk BUILD_DIR="$base_build" COVERAGE="$base_coverage" \
+            "$base_build/top_$build/Vtb" \
+            > "$work/base-top_$build.log" 2>&1
+          built[$build]=$?
+          mkdir -p "$work/base/build/top_$build"
+          ln -sf "$base_build/top_$build/Vtb" "$work/base/build/top_$build/Vtb"
+        fi
       fi
+      ;;
+    *)
+      baseline[$target]="$(run_target "$work/base" "$target" "$work/base-$target.log")"
       ;;
   esac
 done
-
-run_baseline() {
-  local target build
-  if [ ${#top_tests[@]} -gt 0 ]; then
-    python3 "$work/base/dv/tests/run_tests.py" --build-dir "$work/base/build" --jobs "$jobs" \
-      --only "${top_tests[@]}" > "$work/base-top.log" 2>&1
-  fi
-  for target in $targets; do
-    case "$target" in
-      netlist:*) verdict=survived ;;
-      top-*:*)
-        build="${target%%:*}"
-        build="${build#top-}"
-        if [ "${built[$build]}" -ne 0 ]; then
-          verdict=build-error
-        else
-          verdict="$(top_verdict "${target#*:}" "$work/base-top.log")"
-        fi
-        ;;
-      *) verdict="$(acquire_slot; run_target "$work/base" "$target" "$work/base-$target.log")" ;;
-    esac
-    printf '%s\t%s\n' "$target" "$verdict"
-  done > "$work/baseline"
-}
-
-: > "$work/rows"
-while IFS=$'\t' read -r id file line old new target; do
-  case "$id" in \#*|id|"") continue ;; esac
-  if [ "$wanted" != "  " ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
-  # a row on a harness that did not build unmutated is skipped below
-  if [[ "$target" == top-*:* ]]; then
-    build="${target%%:*}"
-    [ "${built[${build#top-}]}" -eq 0 ] || continue
-  fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target" >> "$work/rows"
-done < "$table"
-
-# ---- job slot shared with the other pools of the run, held on fd 9 until
-# the calling shell ends
-acquire_slot() {
-  local slot
-  [ -n "${DK_SLOTS:-}" ] || return 0
-  while :; do
-    for slot in "$DK_SLOTS"/*; do
-      exec 9> "$slot"
-      flock -n 9 && return 0
-    done
-    sleep 1
-  done
-}
+if [ ${#top_tests[@]} -gt 0 ]; then
+  python3 "$work/base/dv/tests/run_tests.py" --build-dir "$work/base/build" --jobs "$jobs" \
+    --only "${top_tests[@]}" > "$work/base-top.log" 2>&1
+fi
+for target in $targets; do
+  case "$target" in
+    top-*:*)
+      build="${target%%:*}"
+      build="${build#top-}"
+      if [ "${built[$build]}" -ne 0 ]; then
+        baseline[$target]=build-error
+      else
+        baseline[$target]="$(top_verdict "${target#*:}" "$work/base-top.log")"
+      fi
+      ;;
+  esac
+  verdict="${baseline[$target]}"
+  echo "baseline $target: $([ "$verdict" = survived ] && echo pass || echo "fails ($verdict), see $work/base-*.log")"
+done
 
 # ---- one row: prints "<id> <verdict> (<file>:<line>)"
 run_row() {
@@ -312,7 +291,6 @@ run_row() {
   local shadow="$work/$id"
   [ -n "$id" ] || return
   local at moved="" verdict cpu
-  acquire_slot
   make_shadow "$shadow"
   if ! at="$(apply_row "$shadow" "$file" "$line" "$old" "$new")"; then
     echo "$id stale ($file:$line)"
@@ -328,31 +306,25 @@ run_row() {
   rm -rf "$shadow"
 }
 
-export -f make_shadow apply_row top_verdict netlist_check run_target run_row acquire_slot
-export repo work limit snapshot cflags_opt vflags
-run_baseline &
-baseline_pid=$!
-xargs -0 -r -n 6 -P "$jobs" bash -c 'run_row "$@"' _ < "$work/rows" > "$work/verdicts"
-wait "$baseline_pid"
-
-while IFS=$'\t' read -r target verdict; do
-  baseline[$target]="$verdict"
-  echo "baseline $target: $([ "$verdict" = survived ] && echo pass || echo "fails ($verdict), see $work/base-*.log")"
-done < "$work/baseline"
-
-# rows in table order
-killed=0; equivalent=0; survived=0; waived=0; errors=0; stale=0; skipped=0
+: > "$work/rows"
+skipped=0
 while IFS=$'\t' read -r id file line old new target; do
   case "$id" in \#*|id|"") continue ;; esac
   if [ "$wanted" != "  " ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
-  verdict=no-result rest=""
-  read -r _ verdict rest < <(grep "^$id " "$work/verdicts")
   if [ "${baseline[$target]:-}" != survived ]; then
     echo "$id skipped (baseline of $target fails)"
     skipped=$((skipped + 1))
     continue
   fi
-  echo "$id $verdict $rest"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target" >> "$work/rows"
+done < "$table"
+
+export -f make_shadow apply_row top_verdict netlist_check run_target run_row
+export repo work limit snapshot cflags_opt
+xargs -0 -r -n 6 -P "$jobs" bash -c 'run_row "$@"' _ < "$work/rows" | tee "$work/verdicts"
+
+killed=0; equivalent=0; survived=0; waived=0; errors=0; stale=0
+while read -r id verdict rest; do
   case "$verdict" in
     killed) killed=$((killed + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
@@ -366,7 +338,7 @@ while IFS=$'\t' read -r id file line old new target; do
     stale) stale=$((stale + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
-done < "$table"
+done < "$work/verdicts"
 
 echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, $errors build errors or timeouts, $stale stale, $skipped skipped"
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$stale" -eq 0 ] && [ "$skipped" -eq 0 ]

@@ -34,13 +34,10 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(TB_ROOT)/dv/cov/dk_cov.h $(wildcard $(TB_
 # ccache, when present, keeps the harness and unchanged modules across
 # mutant builds. TB_OPT applies to the per-cycle code and the harness only.
 # The construction code of the model stays unoptimized, because at -O2 its
-# coverage point tables took minutes per file to compile. The per-cycle code
-# is compiled at -O1, because -O2 took 20 times as long on its largest
-# functions, and the suite tests measured ran faster at -O1.
+# coverage point tables took minutes per file to compile.
 TB_OBJCACHE  := $(shell command -v ccache 2>/dev/null)
 TB_VJOBS     ?= 2
-TB_OPT       ?= -O1
-TB_VFLAGS    ?=
+TB_OPT       ?= -O2
 
 # Generated files are compiled one by one instead of in groups, so a change in
 # one module recompiles only its own files and ccache serves the rest.
@@ -49,12 +46,12 @@ TB_VFLAGS    ?=
 COVERAGE     ?= 0
 TB_COV_SRCS  := $(wildcard $(TB_ROOT)/dv/cov/*.sv)
 TB_COV_ARGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
-TB_FLAGS_ID  := coverage=$(COVERAGE) opt=$(TB_OPT) vflags=$(TB_VFLAGS)
+TB_FLAGS_ID  := coverage=$(COVERAGE) opt=$(TB_OPT)
 
 TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j $(TB_VJOBS) --output-groups 0 \
                 -Wno-fatal -Wno-lint -Wno-style \
                 --assert --x-assign unique --x-initial unique \
-                -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb $(TB_VFLAGS)
+                -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb
 
 # build name, ApBuild value
 define TB_BUILD_RULE

@@ -4,7 +4,6 @@
 # ============================================================================
 
 import argparse
-import fcntl
 import os
 import subprocess
 import sys
@@ -201,36 +200,7 @@ def run_timed(cmd, timeout):
     return output, code, usage.ru_utime + usage.ru_stime
 
 
-class Slots:
-    """Job slots shared with other pools, one lock file per core."""
-
-    def __init__(self, folder):
-        self.files = sorted(os.path.join(folder, f) for f in os.listdir(folder)) if folder else []
-
-    def acquire(self):
-        if not self.files:
-            return None
-        while True:
-            for path in self.files:
-                handle = open(path, "w")
-                try:
-                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-                    return handle
-                except OSError:
-                    handle.close()
-            time.sleep(0.5)
-
-
-def run_one(build_dir, test, long_run, slots):
-    slot = slots.acquire()
-    try:
-        return run_test(build_dir, test, long_run)
-    finally:
-        if slot:
-            slot.close()
-
-
-def run_test(build_dir, test, long_run):
+def run_one(build_dir, test, long_run):
     name, build, seed, timeout, longer, label = test
     exe = os.path.join(build_dir, f"top_{build}", "Vtb")
     if longer:
@@ -272,8 +242,6 @@ def main():
     parser.add_argument("--long", action="store_true")
     parser.add_argument("--target", default="test-top")
     parser.add_argument("--only", nargs="*", help="run only these tests")
-    parser.add_argument("--slots", default=os.environ.get("DK_SLOTS", ""),
-                        help="folder of lock files, one per job slot shared with other pools")
     args = parser.parse_args()
 
     tests = test_list(args.long)
@@ -289,14 +257,8 @@ def main():
     cpu_total = 0.0
     figure_lines = []
     seed_figures = {}
-    # Longest limits start first, so the long training tests do not trail
-    # behind the short ones. Results are still printed in list order.
-    slots = Slots(args.slots)
-    started = sorted(range(len(tests)), key=lambda i: -tests[i][3])
-    futures = [None] * len(tests)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for i in started:
-            futures[i] = pool.submit(run_one, args.build_dir, tests[i], args.long, slots)
+        futures = [pool.submit(run_one, args.build_dir, t, args.long) for t in tests]
         for future in futures:
             label, name, build, ok, reason, figures, elapsed, cpu = future.result()
             cpu_total += cpu
