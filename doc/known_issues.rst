@@ -22,8 +22,12 @@ is not built.
        after routing. ``dk_ffe`` is not laid out: at 8 taps, its smallest
        size, it synthesizes to 124,084 cells at +485.6 ps
        (``make syn-ffe UNIT_LAYOUT=1``), beyond what these machines route,
-       so its gate-level test runs on the synthesized netlist. ``dk_super``
-       was laid out from the RTL before a flush cycle ended the export.
+       so its gate-level test runs on the synthesized netlist. The layouts
+       of ``dk_thp_pair`` (4 taps) did not finish: both of its detailed
+       routing runs were stopped from outside after global routing, so its
+       gate-level test ran on its synthesized netlist.
+       ``dk_super`` was laid out from the RTL before a flush cycle ended the
+       export.
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the
@@ -299,15 +303,17 @@ weaknesses found by probes and by reasoning.
        ``dk_echo``, ``dk_next``, the whole ``dk_thp``, ``dk_ckpt``,
        ``dk_super`` and ``dk_regs`` have figures.
    * - CI time
-     - ``.ci/run`` on a clean clone took 47 min 44 s of wall time on an
-       8-core machine, against a budget of 30 minutes, and 151.2 CPU minutes
-       with 24 mutant rows skipped. With the whole mutant table (98.6 CPU
-       minutes alone) a run takes about 210 CPU minutes, over the budget of
-       200. The harness builds with coverage compile a few very large
-       generated files one core each, the 10G adaptive tests train for
-       120,000 vectors, and the suite shares the cores with the mutant
-       table. On a 2-core machine the run would take about 110 minutes,
-       close to the 120-minute limit of a landing.
+     - The last CI run took 2,958 s of wall time on an 8-core machine,
+       against a budget of 30 minutes, and a whole run takes about 210 CPU
+       minutes, over the budget of 200. The harness builds with coverage
+       compile a few very large generated files one core each, the 10G
+       adaptive tests train for 120,000 vectors, and the suite shares the
+       cores with the mutant table. A schedule that ran the suite and the
+       mutant table from one pool of job slots, with harnesses at -O1 and
+       mutant copies verilated without DFG, was tried once on a clean clone
+       beside a layout run and took 76 min 21 s and 302.1 CPU minutes, so it
+       was not taken. On a 2-core machine a run would take about 110
+       minutes, close to the 120-minute limit of a landing.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

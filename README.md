@@ -95,7 +95,7 @@ Built in this release:
 - Unit boundaries: every signal from one unit to another leaves its unit
   from a register, so each unit is timed and laid out on its own.
 
-Not built: the layout of `dk_ffe`, `dk_dfe`, `dk_super` and `dk_ckpt`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines, a finished layout of `dk_thp_pair`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -125,7 +125,7 @@ prints its wall and CPU time at the end.
 | `make coverage` | `make test` on coverage builds, then line, branch and cover point figures of the RTL, failing below 90 % or on an unhit cover point |
 | `make test-long` | Longer runs of the same tests, the long adaptation runs and the adaptive runs on the channel lengths that `make test` leaves out |
 | `make test-top-model` | The top-level tests with the model standing in for the design |
-| `make mutants` | Runs the mutant table (deliberate test bugs, 36 rows), each mutant on a copy of `rtl/` |
+| `make mutants` | Runs the mutant table (deliberate test bugs, 41 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
 | `make pnr` | Layout of every unit that fits these machines, one after the other, and the layout summary |
@@ -134,23 +134,21 @@ prints its wall and CPU time at the end.
 | `make gl-unit-<unit>` | Gate-level test of `dk_echo`, `dk_next`, `dk_ffe`, `dk_dfe` or `dk_thp_pair` at its layout size in its own bench |
 | `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
-One run of `.ci/run` on a clean clone of this release, on an 8-core machine
-with an empty HOME and two layout runs beside it, took 47 min 44 s of wall
-time and 151.2 CPU minutes (user plus system, as it prints at its end),
-against a budget of 30 minutes and 200 CPU minutes (see
-`doc/known_issues.rst`). In that run the mutant table skipped 24 rows,
-because the test that five of them named had moved to `make test-long` and
-its baseline call failed for all. After the table was fixed, `make mutants`
-ran alone in the same clone in 21 min 13 s and 98.6 CPU minutes, and the
-five retargeted rows once more, so a whole run takes about 210 CPU minutes.
-The table below gives the measured parts.
+The last CI run, of the previous release, took 2,958 s of wall time against
+a budget of 30 minutes and 200 CPU minutes (see `doc/known_issues.rst`).
+One run of this release's checks on a clean clone, on an 8-core machine with
+an empty HOME and a layout run of 9.3 GB beside it, used a job-pool schedule
+of `.ci/run` that is not part of this release, and took 76 min 21 s and
+302.1 CPU minutes while the machine ran short of memory. Its parts are in
+the table below. One mutant build stopped at its wall-clock limit in that
+run, so the mutant row is the result of the previous run of the table.
 
 | Stage | Make target | Figure |
 |-------|-------------|--------|
-| Top-level tests on the coverage harnesses, 193 tests | `make coverage` | 66.9 CPU min, 190 passed, 3 known failures |
+| Top-level tests on the coverage harnesses, 196 tests | `make coverage` | 79.8 CPU min, 193 passed, 3 known failures |
 | Proofs and their testbenches | `make formal` | 6 of 6 passed |
-| Mutant table, 41 rows | `make mutants` | 98.6 CPU min, 38 killed, 2 equivalent, 1 waived, 0 survived |
-| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.4 % of branches, 45 of 45 cover points |
+| Mutant table, 41 rows | `make mutants` | 37 killed, 2 equivalent, 1 waived (`ffe-003`), `rxcond-003` stopped in its build (killed in the previous run) |
+| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.4 % of branches, every cover point hit |
 
 ## Measured results
 
@@ -377,6 +375,7 @@ The table below lists the units laid out from the RTL of this release
 | `dk_next` | one pair, one 8-tap canceller | 31,125 | 3,851.0 | +239.3 | +65.8 | +1,187.1 | +27.4 | 0 | 0 | `make pnr-next` |
 | `dk_ckpt` | two banks | 2,897 | 7,131.5 | +1,304.9 | +58.6 | +1,693.5 | +7.9 | 0 | 0 | `make pnr-ckpt` |
 | `dk_super` | whole | 21,048 | 2,030.8 | +121.0 | +67.5 | +1,172.5 | +30.8 | 0 | 0 | `make pnr-super` |
+| `dk_dfe` | one pair, 22 taps | 31,117 | 3,848.7 | +346.9 | +72.5 | +1,272.1 | +31.9 | 0 | 0 | `make pnr-dfe` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
 accumulator.
@@ -399,6 +398,13 @@ because its 4,105 ports need the perimeter of a core at 10 % utilization.
 The routed `dk_regs` predates the split of the `ID` value into its fields,
 which gives the same constant.
 
+The layout of `dk_thp_pair` (4 taps) did not finish. It was placed, its
+clock tree built and globally routed, and both of its detailed routing runs
+were stopped from outside (the first at the end of a working session, the
+second with the shell that ran it), the last at 3,487 violations after its
+first repair pass, with no flow error. Its synthesis figures are in the
+table above.
+
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
 `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer`, or its
@@ -406,7 +412,21 @@ synthesized netlist where there is no layout, turns the ASAP7 cells into
 logic with the cell functions of the Liberty files, wraps it in the RTL port
 list and builds the full-build harness, which compares every output with the
 bit-exact model as in `make test`. It runs `data_30m_10g` and
-`ffe_divergence` by default. Both passed with the routed netlists of
-`dk_regs`, `dk_timing`, `dk_rxcond` and `dk_slicer` and the synthesized
-netlists of `dk_super` and `dk_ckpt` of this release. The datapath units
-have not run a test at their layout sizes.
+`ffe_divergence` by default. Both passed with the routed netlists of all
+six units.
+
+`make gl-unit-<unit>` runs one test of a datapath unit at its layout size in
+a bench of its own (`dv/gl/<unit>`), on its routed netlist, or on its
+synthesized netlist at that size where there is no layout. The cells become
+logic in the same way, and every bench computes its expected values from the
+Interface Specification and fails on a missing netlist. The table below lists
+the runs. A copy of each netlist with one cell output inverted failed its
+bench, so the netlists are in the compared path.
+
+| Unit | Netlist | Stimulus and checks | Result | Make target |
+|------|---------|---------------------|--------|-------------|
+| `dk_echo`, 8 taps | routed | taps over the coefficient bus, random PAM16 codes at 10G, 5G and 2.5G with a flush between rates, two QUIET adaptation stretches; every canceller output, saturation event, history word and bus read | 8,287 vectors, 4,833 updates, pass | `make gl-unit-echo` |
+| `dk_next`, one 8-tap canceller | routed | the same for the replica | 8,283 vectors, 4,826 updates, pass | `make gl-unit-next` |
+| `dk_dfe`, 22 taps | synthesized and routed, one run each | summing point, decisions, update with its flag window and saturation, events, gain blocks, presets with the `b1` latch, bus reads, every output every cycle | 60,001 checks, pass | `make gl-unit-dfe` |
+| `dk_ffe`, 8 taps | synthesized | outputs, adjoint errors, saturation, main-tap flag and bus reads over 20,000 cycles with preconditioned updates and preset starts | 16,401 vectors, 10,527 updates, pass | `make gl-unit-ffe` |
+| `dk_thp_pair`, 4 taps | synthesized | four coefficient sets, 7,628 vectors at the 10G, 5G and 2.5G spacing; both codes of every vector against the recursion | 30,512 checks, pass | `make gl-unit-thp_pair` |
