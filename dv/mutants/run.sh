@@ -3,13 +3,10 @@
 # run.sh : applies mutants to a copy of rtl/ and runs their tests
 # ============================================================================
 #
-# Usage: run.sh [-t TABLE] [-w WORKDIR] [-j JOBS] [-b BUILD_DIR] [ID ...]
+# Usage: run.sh [-t TABLE] [-w WORKDIR] [-j JOBS] [ID ...]
 #   TABLE      mutant table (default: dv/mutants/mutants.tsv)
 #   WORKDIR    scratch folder for the copies and builds (default: mktemp -d)
 #   JOBS       rows run side by side (default: MUTANT_JOBS or half the cores)
-#   BUILD_DIR  top-level harnesses of the unmutated baseline, made there from
-#              rtl/ itself when out of date (default: built in WORKDIR from the
-#              snapshot)
 #   ID         rows to run (default: every row)
 #
 # Targets: test-<unit> runs a unit testbench, top-<build>:<test> builds the
@@ -18,10 +15,14 @@
 # and after the mutation, with its default parameters and each listed set of
 # overrides (<param>=<value> joined by +).
 #
-# Harnesses of the copies are compiled at MUTANT_OPT (default -O0). Nearly
-# every mutation changes the model header, so each copy recompiles the whole
-# model, and at -O0 that takes about a third of the -O2 time while the short
-# target tests still run in seconds to minutes.
+# Harnesses of the copies are compiled at MUTANT_OPT (default -O0) and
+# verilated with MUTANT_VFLAGS (default -fno-dfg). The DFG pass numbers its
+# temporaries across the whole design, so with it nearly every mutation
+# changes the model headers and the copy recompiles the whole model. Without
+# it a mutation inside an expression changes only the files of its own logic,
+# and the compiler cache, filled by the unmutated copy, serves the rest. A
+# mutation that adds or removes signals (a generate condition, a width) still
+# recompiles everything.
 #
 # Each row is applied to a private copy of rtl/. The rest of the repository is
 # linked into the copy, so the test target builds the mutated RTL.
@@ -42,12 +43,11 @@ table="$here/mutants.tsv"
 work=""
 limit="${MUTANT_TIMEOUT:-1800}"
 cflags_opt="${MUTANT_OPT:--O0}"
+vflags="${MUTANT_VFLAGS:--fno-dfg}"
 jobs="${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}"
 
-base_build=""
-while getopts "t:w:j:b:" opt; do
+while getopts "t:w:j:" opt; do
   case "$opt" in
-    b) base_build="$(mkdir -p "$OPTARG" && cd "$OPTARG" && pwd)" ;;
     t) table="$OPTARG" ;;
     w) work="$OPTARG" ;;
     j) jobs="$OPTARG" ;;
@@ -81,12 +81,22 @@ export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$work}"
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
-# The copies build without coverage and write no coverage data. The baseline
-# harnesses of BUILD_DIR keep the caller's COVERAGE setting, so they are
-# shared with the suite.
-base_coverage="${COVERAGE:-0}"
+# The copies build without coverage and write no coverage data.
 export COVERAGE=0
 unset DK_COV_DIR
+
+# hits and misses of the compiler cache, to report those of the table itself
+cache_counts() {
+  if command -v ccache > /dev/null; then
+    ccache --print-stats 2>/dev/null | awk '
+      $1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" { hits += $2 }
+      $1 == "cache_miss" { misses += $2 }
+      END { print hits + 0, misses + 0 }'
+  else
+    echo "none none"
+  fi
+}
+read -r cache_hits_start cache_misses_start < <(cache_counts)
 
 # ---- shadow repository: own rtl/, everything else linked
 make_shadow() {
@@ -198,7 +208,7 @@ run_target() {
       local build="${target%%:*}" test="${target#*:}"
       build="${build#top-}"
       if ! timeout "$limit" make -C "$shadow" -f dv/tb/tb.mk BUILD_DIR="$shadow/build" COVERAGE=0 \
-           TB_OPT="$cflags_opt" "$shadow/build/top_$build/Vtb" > "$log" 2>&1; then
+           TB_OPT="$cflags_opt" TB_VFLAGS="$vflags" "$shadow/build/top_$build/Vtb" > "$log" 2>&1; then
         echo build-error
         return
       fi
@@ -228,9 +238,10 @@ run_target() {
 }
 
 # ---- baseline per target of the chosen rows
-# One unmutated copy serves every target. Each harness is built once, and the
-# top-level tests run side by side in one runner call. Harnesses taken from
-# BUILD_DIR are linked into the copy, so the runner logs stay in WORKDIR.
+# One unmutated copy serves every target. Each harness is built once, with
+# the flags of the rows and every job, so its objects are in the cache before
+# the first row compiles, and the top-level tests run side by side in one
+# runner call.
 declare -A baseline built
 make_shadow "$work/base"
 targets="$(awk -F'\t' -v wanted="$wanted" '
@@ -238,6 +249,8 @@ targets="$(awk -F'\t' -v wanted="$wanted" '
   ' "$table" | sort -u)"
 
 top_tests=()
+top_builds=()
+unit_targets=()
 for target in $targets; do
   case "$target" in
     netlist:*) baseline[$target]=survived ;;
@@ -245,30 +258,33 @@ for target in $targets; do
       build="${target%%:*}"
       build="${build#top-}"
       top_tests+=("${target#*:}")
-      if [ -z "${built[$build]:-}" ]; then
-        if [ -z "$base_build" ]; then
-          make -C "$work/base" -f dv/tb/tb.mk BUILD_DIR="$work/base/build" TB_OPT="$cflags_opt" COVERAGE=0 \
-            "$work/base/build/top_$build/Vtb" > "$work/base-top_$build.log" 2>&1
-          built[$build]=$?
-        else
-          make -C "$repo" -f dv/tb/tb.mk BUILD_DIR="$base_build" COVERAGE="$base_coverage" \
-            "$base_build/top_$build/Vtb" \
-            > "$work/base-top_$build.log" 2>&1
-          built[$build]=$?
-          mkdir -p "$work/base/build/top_$build"
-          ln -sf "$base_build/top_$build/Vtb" "$work/base/build/top_$build/Vtb"
-        fi
-      fi
+      [[ " ${top_builds[*]} " == *" $build "* ]] || top_builds+=("$build")
       ;;
-    *)
-      baseline[$target]="$(run_target "$work/base" "$target" "$work/base-$target.log")"
-      ;;
+    *) unit_targets+=("$target") ;;
   esac
+done
+
+# unit benches beside the harness builds
+for target in "${unit_targets[@]}"; do
+  printf '%s\t%s\n' "$target" "$(run_target "$work/base" "$target" "$work/base-$target.log")"
+done > "$work/base-units" &
+units_pid=$!
+
+for build in "${top_builds[@]}"; do
+  make -C "$work/base" -f dv/tb/tb.mk BUILD_DIR="$work/base/build" TB_OPT="$cflags_opt" \
+    TB_VFLAGS="$vflags" TB_VJOBS="$jobs" COVERAGE=0 "$work/base/build/top_$build/Vtb" \
+    > "$work/base-top_$build.log" 2>&1
+  built[$build]=$?
 done
 if [ ${#top_tests[@]} -gt 0 ]; then
   python3 "$work/base/dv/tests/run_tests.py" --build-dir "$work/base/build" --jobs "$jobs" \
     --only "${top_tests[@]}" > "$work/base-top.log" 2>&1
 fi
+
+wait "$units_pid"
+while IFS=$'\t' read -r target verdict; do
+  baseline[$target]="$verdict"
+done < "$work/base-units"
 for target in $targets; do
   case "$target" in
     top-*:*)
@@ -320,7 +336,7 @@ while IFS=$'\t' read -r id file line old new target; do
 done < "$table"
 
 export -f make_shadow apply_row top_verdict netlist_check run_target run_row
-export repo work limit snapshot cflags_opt
+export repo work limit snapshot cflags_opt vflags
 xargs -0 -r -n 6 -P "$jobs" bash -c 'run_row "$@"' _ < "$work/rows" | tee "$work/verdicts"
 
 killed=0; equivalent=0; survived=0; waived=0; errors=0; stale=0
@@ -340,5 +356,14 @@ while read -r id verdict rest; do
   esac
 done < "$work/verdicts"
 
+read -r cache_hits cache_misses < <(cache_counts)
+if [ "$cache_hits" = none ]; then
+  echo "compiler cache: ccache not found, every object compiled"
+else
+  hits=$((cache_hits - cache_hits_start))
+  misses=$((cache_misses - cache_misses_start))
+  echo "compiler cache of the table: $hits hits, $misses misses," \
+       "hit rate $(awk -v h="$hits" -v m="$misses" 'BEGIN { printf "%.1f", (h + m) ? 100 * h / (h + m) : 0 }') %"
+fi
 echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, $errors build errors or timeouts, $stale stale, $skipped skipped"
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$stale" -eq 0 ] && [ "$skipped" -eq 0 ]

@@ -38,6 +38,7 @@ TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(TB_ROOT)/dv/cov/dk_cov.h $(wildcard $(TB_
 TB_OBJCACHE  := $(shell command -v ccache 2>/dev/null)
 TB_VJOBS     ?= 2
 TB_OPT       ?= -O2
+TB_VFLAGS    ?=
 
 # Generated files are compiled one by one instead of in groups, so a change in
 # one module recompiles only its own files and ccache serves the rest.
@@ -46,12 +47,12 @@ TB_OPT       ?= -O2
 COVERAGE     ?= 0
 TB_COV_SRCS  := $(wildcard $(TB_ROOT)/dv/cov/*.sv)
 TB_COV_ARGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
-TB_FLAGS_ID  := coverage=$(COVERAGE) opt=$(TB_OPT)
+TB_FLAGS_ID  := coverage=$(COVERAGE) opt=$(TB_OPT) vflags=$(TB_VFLAGS)
 
 TB_VERILATOR := OBJCACHE=$(TB_OBJCACHE) verilator --cc --exe --build -j $(TB_VJOBS) --output-groups 0 \
                 -Wno-fatal -Wno-lint -Wno-style \
                 --assert --x-assign unique --x-initial unique \
-                -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb
+                -I$(TB_ROOT)/rtl/pkg --top-module dk_dsp -o Vtb $(TB_VFLAGS)
 
 # build name, ApBuild value
 define TB_BUILD_RULE
