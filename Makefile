@@ -49,7 +49,9 @@ elab-%:
 -include dv/formal/formal.mk
 
 # unit tests first, then the top-level suite, whose runner prints the last line
-test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench test-eq test-sched
+UNIT_TESTS := test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench test-eq test-sched
+
+test: $(UNIT_TESTS)
 	@$(MAKE) --no-print-directory test-top
 
 # ============================================================================
@@ -57,11 +59,16 @@ test: test-model test-thp test-ckpt test-ckpt-bench test-super test-super-bench 
 # ============================================================================
 
 COV_DATA := $(abspath $(BUILD_DIR))/cov_data
+COV_JOBS ?= 1
 
+# The harness builds and the unit benches run COV_JOBS at a time, each with
+# its output kept together, and the suite follows once both harnesses exist.
 coverage:
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)
 	@status=0; \
-	  DK_COV_DIR=$(COV_DATA) $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	  DK_COV_DIR=$(COV_DATA) $(MAKE) --no-print-directory -k -j $(COV_JOBS) -Otarget COVERAGE=1 \
+	    tb-build $(UNIT_TESTS) || status=1; \
+	  DK_COV_DIR=$(COV_DATA) $(MAKE) --no-print-directory test-top COVERAGE=1 || status=1; \
 	  python3 dv/cov/report.py --data $(COV_DATA) || status=1; \
 	  exit $$status
 

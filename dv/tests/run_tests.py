@@ -257,8 +257,12 @@ def main():
     cpu_total = 0.0
     figure_lines = []
     seed_figures = {}
+    # Tests with the longest time limits start first, so that no long run
+    # is left alone at the end. Results are printed in list order.
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, args.build_dir, t, args.long) for t in tests]
+        futures = [None] * len(tests)
+        for index in sorted(range(len(tests)), key=lambda i: -tests[i][3]):
+            futures[index] = pool.submit(run_one, args.build_dir, tests[index], args.long)
         for future in futures:
             label, name, build, ok, reason, figures, elapsed, cpu = future.result()
             cpu_total += cpu
