@@ -15,8 +15,8 @@
 # and after the mutation, with its default parameters and each listed set of
 # overrides (<param>=<value> joined by +).
 #
-# Harnesses of the copies are compiled at MUTANT_OPT (default -O0) and
-# verilated with MUTANT_VFLAGS (default -fno-dfg). The DFG pass numbers its
+# Harnesses of the copies are compiled at MUTANT_OPT (default -O0), and they
+# and the unit benches are verilated with MUTANT_VFLAGS (default -fno-dfg). The DFG pass numbers its
 # temporaries across the whole design, so with it nearly every mutation
 # changes the model headers and the copy recompiles the whole model. Without
 # it a mutation inside an expression changes only the files of its own logic,
@@ -79,6 +79,8 @@ export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$work}"
 # hash, and the precompiled header and include times that Verilator's
 # makefile produces anew in every copy are not compared.
 export CCACHE_NOHASHDIR=1
+OBJCACHE="$(command -v ccache || true)"
+export OBJCACHE
 export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
 # The copies build without coverage and write no coverage data.
@@ -219,15 +221,17 @@ run_target() {
       ;;
     *)
       local unit="${target#test-}"
+      # The test target is told that its bench is built, so it does not
+      # verilate the copy a second time.
       if make -C "$shadow" -n "build-$unit" > /dev/null 2>&1; then
         if ! timeout "$limit" make -C "$shadow" "build-$unit" BUILD_DIR="$shadow/build" COVERAGE=0 \
-             RTL_DIR="$shadow/rtl" > "$log" 2>&1; then
+             RTL_DIR="$shadow/rtl" VERILATOR="verilator $vflags" > "$log" 2>&1; then
           echo build-error
           return
         fi
       fi
-      timeout "$limit" make -C "$shadow" "$target" BUILD_DIR="$shadow/build" COVERAGE=0 \
-        RTL_DIR="$shadow/rtl" >> "$log" 2>&1
+      timeout "$limit" make -C "$shadow" -o "build-$unit" "$target" BUILD_DIR="$shadow/build" COVERAGE=0 \
+        RTL_DIR="$shadow/rtl" VERILATOR="verilator $vflags" >> "$log" 2>&1
       ;;
   esac
   case $? in

@@ -7,6 +7,7 @@ EQ_ROOT   ?= $(abspath $(EQ_DIR)/../../..)
 EQ_BUILD  ?= $(abspath $(BUILD_DIR))/eq
 EQ_CYCLES ?= 200000
 RTL_DIR   ?= $(EQ_ROOT)/rtl
+VERILATOR ?= verilator
 
 EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_window.sv \
            rx/dk_ffe_lms.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv rx/dk_ffe.sv \
@@ -25,7 +26,7 @@ ap1_ARGS   := -GApBuild=1 -GPeriod=1
 $(EQ_BUILD)/%/Vtb_eq: $(EQ_RTL) $(EQ_DIR)/tb_eq.sv
 	@mkdir -p $(EQ_BUILD)/$*
 	OBJCACHE=$(shell command -v ccache) \
-	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  +incdir+$(RTL_DIR)/pkg --top-module tb_eq $($*_ARGS) -GCycles=$(EQ_CYCLES) \
 	  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --Mdir $(EQ_BUILD)/$* -o Vtb_eq $(EQ_RTL) $(EQ_DIR)/tb_eq.sv \
 	  > $(EQ_BUILD)/$*.build.log 2>&1 || { tail -20 $(EQ_BUILD)/$*.build.log; exit 1; }
