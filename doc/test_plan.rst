@@ -467,6 +467,22 @@ holds it, and the verdict names the new line. A row whose text is gone or not
 unique is stale and fails the target. Each verdict gives the CPU time of the
 row, its build included.
 
+Each row names the shortest test known to kill it. The FFE rows run on the
+unit bench of ``dk_ffe`` and ``dk_dfe``, which compares every FFE tap with
+its reference in every cycle. The DFE rows run on ``sat_update_counts``,
+which adapts both equalizers in TRAIN with every output compared with the
+model, because the unit bench checks the DFE taps only after an
+initialization. The comment header of the table gives the earlier test of
+each retargeted row and the reason.
+
+The top-level copies are verilated without the DFG pass (``-fno-dfg``) and
+compiled at -O0 through the compiler cache, which the unmutated copy fills
+before the first row. Without the pass, a mutation inside an expression
+changes only the generated files of its own logic, so the other files are
+cache hits. A mutation that adds or removes signals, such as a generate
+condition or a width, changes the model headers and recompiles the whole
+model. The log of the table ends with its cache hits, misses and hit rate.
+
 4 Formal proofs
 ===============
 
