@@ -380,8 +380,19 @@ package dk_pkg;
     logic restart;     // training restarted from TSET
   } exp_evt_t;
 
+  localparam int unsigned RestartWidth = 4;
+
+  // GUARD_STATUS fields: rules that failed per pair at the last guard failure
+  typedef struct packed {
+    logic [RestartWidth-1:0] restarts;   // Rc of the running TRAIN
+    logic [NumPairs-1:0]     b1_fail;
+    logic [NumPairs-1:0]     main_fail;
+    logic [NumPairs-1:0]     gain_fail;
+  } guard_status_t;
+
   // SUPER_STATUS fields
   typedef struct packed {
+    guard_status_t             guard;
     phase_e                    phase;
     logic [AdaptStepWidth-1:0] ffe_shift;  // anneal shift A
     logic                      active;

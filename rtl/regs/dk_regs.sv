@@ -54,6 +54,7 @@ module dk_regs
   input  logic                                full_retrain_i,
   input  logic [NumPairs-1:0][MseWidth-1:0]   mse_i,
   input  logic [NumPairs-1:0][PhaseWidth-1:0] phase_i,
+  input  logic [NumPairs-1:0][GuardGainWidth-1:0] guard_gain_i,
   input  ckpt_status_t                        ckpt_status_i,
   input  rec_status_t                         rec_status_i,
   output logic                                irq_o
@@ -134,13 +135,13 @@ module dk_regs
     mapped    = 1'b1;
     read_only = 1'b0;
     if (in_pair) begin
-      mapped    = addr[5:2] <= PairMseRef;
+      mapped    = addr[5:2] <= PairGuardGain;
       read_only = !pair_counter(addr[5:2]);
     end else begin
       case (addr)
         AddrId, AddrBuild, AddrStatus, AddrLoopStepLive, AddrTimStepLive, AddrCoefRdata,
         AddrCancStepLive, AddrFfeStepLive, AddrSuperStatus, AddrCkptStatus,
-        AddrRecStatus: begin
+        AddrRecStatus, AddrGuardStatus: begin
           read_only = 1'b1;
         end
         AddrCtrl, AddrCommit, AddrLoopStep, AddrTimStep, AddrAgcTarget, AddrImpCfg,
@@ -493,6 +494,7 @@ module dk_regs
   logic [31:0] super_status;
   logic [31:0] ckpt_status;
   logic [31:0] rec_status;
+  logic [31:0] guard_status;
   logic signed [NumPairs-1:0][MseWidth:0]   margin_diff;
   logic        [NumPairs-1:0][MseWidth-1:0] margin;
 
@@ -512,6 +514,9 @@ module dk_regs
                          ckpt_status_i.bank[1], ckpt_status_i.bank[0]};
   assign rec_status   = {27'd0, rec_status_i.ref_valid, rec_status_i.episode,
                          rec_status_i.state};
+  assign guard_status = {12'd0, super_status_i.guard.restarts, 4'd0,
+                         super_status_i.guard.b1_fail, super_status_i.guard.main_fail,
+                         super_status_i.guard.gain_fail};
 
   always_comb begin
     read_value = '0;
@@ -521,6 +526,7 @@ module dk_regs
         PairSnrMargin: read_value = 32'(margin[pair_index]);
         PairPhase:     read_value = 32'(phase_i[pair_index]);
         PairMseRef:    read_value = 32'(rec_status_i.mse_ref[pair_index]);
+        PairGuardGain: read_value = 32'($signed(guard_gain_i[pair_index]));
         default:       read_value = stats_rdata;
       endcase
     end else begin
@@ -564,6 +570,7 @@ module dk_regs
         AddrSchedTrain:   read_value = sched_train_q;
         AddrGuardGain:    read_value = guard_gain_q;
         AddrGuardCtrl:    read_value = guard_ctrl_q;
+        AddrGuardStatus:  read_value = guard_status;
         default:          read_value = stats_rdata;
       endcase
     end

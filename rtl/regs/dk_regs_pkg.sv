@@ -66,6 +66,7 @@ package dk_regs_pkg;
   localparam logic [11:0] AddrGuardCtrl = 12'h0E0;
   localparam logic [11:0] AddrGuardFailCnt = 12'h0E4;
   localparam logic [11:0] AddrRestartCnt = 12'h0E8;
+  localparam logic [11:0] AddrGuardStatus = 12'h0EC;
 
   localparam logic [11:0] AddrPairBase = 12'h100;
   localparam logic [11:0] AddrPairEnd = 12'h200;
@@ -85,10 +86,11 @@ package dk_regs_pkg;
     PairSnrMargin  = 4'd10,
     PairPhase      = 4'd11,
     PairSatDfe     = 4'd12,
-    PairMseRef     = 4'd13
+    PairMseRef     = 4'd13,
+    PairGuardGain  = 4'd14
   } pair_reg_e;
 
-  localparam int unsigned PairRegs = 14;
+  localparam int unsigned PairRegs = 15;
   localparam int unsigned CountWidth = 16;
 
   function automatic logic pair_counter(input logic [3:0] index);

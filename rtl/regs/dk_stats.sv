@@ -279,7 +279,7 @@ module dk_stats
     end
 
     logic unused_status_slots;
-    assign unused_status_slots = ^{pair_event[PairPhase:PairMse], pair_event[PairMseRef]};
+    assign unused_status_slots = ^{pair_event[PairPhase:PairMse], pair_event[PairGuardGain:PairMseRef]};
 
     for (genvar c = 0; c < PairRegs; c++) begin : g_count
       if (pair_counter(4'(c))) begin : g_counter

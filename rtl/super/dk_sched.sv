@@ -33,12 +33,12 @@ module dk_sched
   output logic                                      export_start_o,
   output logic                                      guard_fail_o,
   output logic                                      restart_o,
-  output logic                                      stop_o
+  output logic                                      stop_o,
+  output guard_status_t                             guard_status_o
 );
 
   localparam int unsigned TimerWidth = 16;
   localparam int unsigned TrainWidth = 24;
-  localparam int unsigned RestartWidth = 4;
 
   typedef logic [TimerWidth-1:0] timer_t;
   typedef logic [TimerWidth:0] timer_ext_t;
@@ -254,6 +254,12 @@ module dk_sched
 
   logic [NumPairs-1:0] pair_fail_d;
   logic [NumPairs-1:0] pair_fail_q;
+  logic [NumPairs-1:0] gain_fail_d;
+  logic [NumPairs-1:0] gain_fail_q;
+  logic [NumPairs-1:0] main_fail_d;
+  logic [NumPairs-1:0] main_fail_q;
+  logic [NumPairs-1:0] b1_fail_d;
+  logic [NumPairs-1:0] b1_fail_q;
   logic                b1_armed_q;
   logic                dfe_preset_start;
   adapt_t              adapt_q;
@@ -280,9 +286,10 @@ module dk_sched
                + b1_ext_t'({1'b0, train_cfg_i.b1_window});
       b1_ok    = (b1_over <= 0) && (b1_under >= 0);
 
-      pair_fail_d[p] = (train_cfg_i.gain_en && !gain_ok)
-                    || (train_cfg_i.main_en && !main_tap_i[p])
-                    || (train_cfg_i.b1_en && b1_armed_q && !b1_ok);
+      gain_fail_d[p] = train_cfg_i.gain_en && !gain_ok;
+      main_fail_d[p] = train_cfg_i.main_en && !main_tap_i[p];
+      b1_fail_d[p]   = train_cfg_i.b1_en && b1_armed_q && !b1_ok;
+      pair_fail_d[p] = gain_fail_d[p] || main_fail_d[p] || b1_fail_d[p];
     end
   end
 
@@ -294,9 +301,15 @@ module dk_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_fail_q <= '0;
+      gain_fail_q <= '0;
+      main_fail_q <= '0;
+      b1_fail_q   <= '0;
       b1_armed_q  <= 1'b0;
     end else begin
       pair_fail_q <= pair_fail_d;
+      gain_fail_q <= gain_fail_d;
+      main_fail_q <= main_fail_d;
+      b1_fail_q   <= b1_fail_d;
       if ((phase_d == PhaseOff) || (phase_d == PhaseHold) || enter_tset) begin
         b1_armed_q <= 1'b0;
       end else if (dfe_preset_start) begin
@@ -306,6 +319,23 @@ module dk_sched
   end
 
   assign guard_fail = trigger && (|pair_fail_q);
+
+  // rules of the last failure, kept until the next one
+  logic [NumPairs-1:0] gain_last_q;
+  logic [NumPairs-1:0] main_last_q;
+  logic [NumPairs-1:0] b1_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_last_q <= '0;
+      main_last_q <= '0;
+      b1_last_q   <= '0;
+    end else if (guard_fail) begin
+      gain_last_q <= gain_fail_q;
+      main_last_q <= main_fail_q;
+      b1_last_q   <= b1_fail_q;
+    end
+  end
 
   // ==========================================================================
   // Restart and training limit
@@ -366,6 +396,11 @@ module dk_sched
 
   assign guard_fail_o = guard_fail_q;
   assign restart_o    = restart_q;
+
+  assign guard_status_o.restarts  = restarts_q;
+  assign guard_status_o.gain_fail = gain_last_q;
+  assign guard_status_o.main_fail = main_last_q;
+  assign guard_status_o.b1_fail   = b1_last_q;
   // dk_recov registers the stop into the full-retrain request
   assign stop_o       = stop;
 
@@ -615,6 +650,8 @@ module dk_sched
   `DK_ASSERT(a_one_retry_outcome, !(restart && stop), clk_i, rst_ni)
   `DK_ASSERT(a_no_start_stopped, stopped_q |-> !export_start, clk_i, rst_ni)
   `DK_ASSERT(a_no_start_on_fail, guard_fail |-> !export_start, clk_i, rst_ni)
+  `DK_ASSERT(a_fail_has_rule, guard_fail |-> |{gain_fail_q, main_fail_q, b1_fail_q}, clk_i,
+             rst_ni)
   `DK_ASSERT(
       a_no_holds_unscheduled,
     !cfg_i.sched_en && !freeze_next_i |=> !(adapt_o.agc_hold || adapt_o.dc_hold || adapt_o.blw_hold || adapt_o.tim_hold),

@@ -71,6 +71,7 @@ module dk_super
   logic                        guard_fail;
   logic                        restart;
   logic                        train_stop;
+  guard_status_t               guard_status;
 
   // tap 1 filter bits of every pair for the guard
   logic [NumPairs-1:0][DfeFiltWidth-1:0] dfe_b1;
@@ -109,7 +110,8 @@ module dk_super
     .export_start_o(export_start),
     .guard_fail_o  (guard_fail),
     .restart_o     (restart),
-    .stop_o        (train_stop)
+    .stop_o        (train_stop),
+    .guard_status_o(guard_status)
   );
 
   // ==========================================================================
@@ -198,6 +200,7 @@ module dk_super
     evt_o.restart    = restart;
   end
 
+  assign status_o.guard     = guard_status;
   assign status_o.phase     = phase;
   assign status_o.ffe_shift = ffe_shift;
   assign status_o.active    = export_active;

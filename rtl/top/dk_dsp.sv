@@ -458,6 +458,7 @@ module dk_dsp
     .full_retrain_i(full_retrain_o),
     .mse_i         (mse),
     .phase_i       (phase_o),
+    .guard_gain_i  (dfe_gain),
     .ckpt_status_i (ckpt_status),
     .rec_status_i  (rec_status),
     .irq_o         (irq_o)

@@ -96,7 +96,8 @@ module dk_sched_tb
   output logic        export_start_o,
   output logic        guard_fail_o,
   output logic        restart_o,
-  output logic        stop_o
+  output logic        stop_o,
+  output logic [19:0] guard_status_o
 );
 
   ctrl_t                                     ctrl;
@@ -179,7 +180,8 @@ module dk_sched_tb
     .export_start_o(export_start_o),
     .guard_fail_o  (guard_fail_o),
     .restart_o     (restart_o),
-    .stop_o        (stop_o)
+    .stop_o        (stop_o),
+    .guard_status_o(guard_status_o)
   );
 
   assign agc_hold_o   = adapt.agc_hold;
