@@ -74,6 +74,7 @@ extern "C" {
 #define DK_REG_GUARD_CTRL         0x0E0u
 #define DK_REG_GUARD_FAIL_CNT     0x0E4u
 #define DK_REG_RESTART_CNT        0x0E8u
+#define DK_REG_GUARD_STATUS       0x0ECu
 
 /* pair register block */
 #define DK_NUM_PAIRS              4u
@@ -94,6 +95,7 @@ extern "C" {
 #define DK_PAIR_PHASE             0x2Cu
 #define DK_PAIR_SAT_DFE           0x30u
 #define DK_PAIR_MSE_REF           0x34u
+#define DK_PAIR_GUARD_GAIN_MEAS   0x38u
 
 #define DK_REG_PAIR(p, reg)       (DK_REG_PAIR_BASE + DK_REG_PAIR_STRIDE * (uint32_t)(p) + (uint32_t)(reg))
 
@@ -145,6 +147,8 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_RST_PAIR_SNR_MARGIN    0x00000D9Au
 #define DK_RST_PAIR_PHASE         0x00000000u
 #define DK_RST_PAIR_MSE_REF       0x00000000u
+#define DK_RST_PAIR_GUARD_GAIN_MEAS 0x00000000u
+#define DK_RST_GUARD_STATUS       0x00000000u
 #define DK_RST_CKPT_STATUS        0x00000000u
 #define DK_RST_CKPT_INJECT        0x00000000u
 #define DK_RST_REC_STATUS         0x00000000u
@@ -320,6 +324,17 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_GUARD_CTRL_B1_WINDOW_SHIFT     16u
 #define DK_GUARD_CTRL_B1_WINDOW_MASK      0x3FFF0000u
 #define DK_GUARD_CTRL_MASK                0x3FFF0F07u
+
+/* GUARD_STATUS, failing rules per pair (bit p) at the last guard failure */
+#define DK_GUARD_STATUS_GAIN_FAIL_SHIFT   0u
+#define DK_GUARD_STATUS_GAIN_FAIL_MASK    0x0000000Fu
+#define DK_GUARD_STATUS_MAIN_FAIL_SHIFT   4u
+#define DK_GUARD_STATUS_MAIN_FAIL_MASK    0x000000F0u
+#define DK_GUARD_STATUS_B1_FAIL_SHIFT     8u
+#define DK_GUARD_STATUS_B1_FAIL_MASK      0x00000F00u
+#define DK_GUARD_STATUS_RESTARTS_SHIFT    16u
+#define DK_GUARD_STATUS_RESTARTS_MASK     0x000F0000u
+#define DK_GUARD_STATUS_MASK              0x000F0FFFu
 
 /* SUPER_STATUS */
 #define DK_SUPER_STATUS_PHASE_SHIFT   0u

@@ -200,7 +200,7 @@ bool Model::State::reg_mapped(uint32_t offset) const {
   if (offset >= kRegUnderrunCnt && offset <= kRegTimSatCnt) return true;
   if (offset >= kRegSchedHold && offset <= kRegLast) return true;
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
-    return ((offset - kRegPairBase) % kRegPairStride) <= kRegPairMseRef;
+    return ((offset - kRegPairBase) % kRegPairStride) <= kRegPairGuardGain;
   }
   return false;
 }
@@ -218,13 +218,14 @@ bool Model::State::reg_read_only(uint32_t offset) const {
     case kRegSuperStatus:
     case kRegCkptStatus:
     case kRegRecStatus:
+    case kRegGuardStatus:
       return true;
     default:
       break;
   }
   if (offset >= kRegPairBase) {
     const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
-    return (local >= 0x24 && local <= 0x2C) || local == kRegPairMseRef;
+    return (local >= 0x24 && local <= 0x2C) || local == kRegPairMseRef || local == kRegPairGuardGain;
   }
   return false;
 }
@@ -280,6 +281,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     case kRegGuardCtrl:    return guard_ctrl;
     case kRegGuardFailCnt: return guard_fail_cnt;
     case kRegRestartCnt:   return restart_cnt;
+    case kRegGuardStatus:  return guard_status();
     default:               break;
   }
   if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) return rec_cnt[(offset - kRegRecCntFirst) / 4];
@@ -292,6 +294,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     if (local == 0x2C) return phase_word(pair);
     if (local == 0x30) return pair_cnt[pair][kCntSatDfe];
     if (local == kRegPairMseRef) return recov.ref_valid ? recov.ref[pair] : 0;
+    if (local == kRegPairGuardGain) return uint32_t(guard[pair].gain);
   }
   return 0;
 }

@@ -987,6 +987,7 @@ constexpr uint32_t kSuperStatus  = 0x084;
 constexpr uint32_t kFfeStep      = 0x03C;
 constexpr uint32_t kSchedTrain   = 0x0D8;
 constexpr uint32_t kGuardGain    = 0x0DC;
+constexpr uint32_t kGuardStatus  = 0x0EC;
 constexpr uint32_t kGuardCtrl    = 0x0E0;
 constexpr uint32_t kGuardFailCnt = 0x0E4;
 constexpr uint32_t kRestartCnt   = 0x0E8;
@@ -1018,6 +1019,7 @@ void check_training_registers() {
       {kGuardCtrl,    0x08000307u, 0x3FFF0F07u},
       {kGuardFailCnt, 0x00000000u, 0},
       {kRestartCnt,   0x00000000u, 0},
+      {kGuardStatus,  0x00000000u, 0},
   };
   for (const auto& r : regs) expect_reg("training register reset", d.access(false, r.addr, 0), r.reset);
   for (const auto& r : regs) {
@@ -1027,6 +1029,12 @@ void check_training_registers() {
   }
   d.access(true, kGuardFailCnt, 0);
   expect_reg("GUARD_FAIL_CNT writable", uint32_t(d.last_error()), 0);
+  d.access(true, kGuardStatus, 0xFFFFFFFFu);
+  expect_reg("GUARD_STATUS write refused", uint32_t(d.last_error()), 1);
+  d.access(true, 0x138, 0xFFFFFFFFu);
+  expect_reg("GUARD_GAIN_MEAS write refused", uint32_t(d.last_error()), 1);
+  d.access(false, 0x13C, 0);
+  expect_reg("pair offset 0x3C unmapped", uint32_t(d.last_error()), 1);
 
   // presets read back sign extended from 28 and 24 bits, reset 0
   const struct { uint32_t addr; uint32_t data; uint32_t want; } words[] = {
@@ -1798,6 +1806,11 @@ void check_gain_rule(uint32_t limits, bool pass) {
   expect_reg("gain rule GUARD_FAIL_CNT", d.access(false, kGuardFailCnt, 0), pass ? 0u : 1u);
   expect_reg("gain rule RESTART_CNT", d.access(false, kRestartCnt, 0), 0u);
   expect_reg("gain rule FULL_RETRAIN_CNT", d.access(false, kFullCnt, 0), pass ? 0u : 1u);
+
+  // the measure of every pair is readable, and a failure names GAIN on all four
+  for (uint32_t p = 0; p < uint32_t(dk::kPairs); ++p)
+    expect_reg("gain rule GUARD_GAIN_MEAS", d.access(false, 0x138u + 0x40u * p, 0), 1152u);
+  expect_reg("gain rule GUARD_STATUS", d.access(false, kGuardStatus, 0), pass ? 0u : 0x0000000Fu);
 }
 
 }  // namespace

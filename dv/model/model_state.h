@@ -171,10 +171,12 @@ constexpr uint32_t kRegGuardGain    = 0x0DC;
 constexpr uint32_t kRegGuardCtrl    = 0x0E0;
 constexpr uint32_t kRegGuardFailCnt = 0x0E4;
 constexpr uint32_t kRegRestartCnt   = 0x0E8;
-constexpr uint32_t kRegLast         = kRegRestartCnt;
+constexpr uint32_t kRegGuardStatus  = 0x0EC;
+constexpr uint32_t kRegLast         = kRegGuardStatus;
 constexpr uint32_t kRegPairBase     = 0x100;
 constexpr uint32_t kRegPairStride   = 0x040;
 constexpr uint32_t kRegPairMseRef   = 0x034;
+constexpr uint32_t kRegPairGuardGain = 0x038;
 
 constexpr uint32_t kIdValue         = 0x444B0100u;
 constexpr uint32_t kLoopStepReset   = 0x000A1008u;
@@ -442,7 +444,9 @@ struct Super {
   bool     starting;        // export starts in this cycle
   bool     guard_fail;      // the trigger holds in this strobe, but the guard rejects the set
   bool     guard_ok;        // guard rules registered in the previous cycle
-  bool     guard_next;
+  uint32_t rules_q;         // failing rules registered in the previous cycle, GUARD_STATUS layout
+  uint32_t rules_next;
+  uint32_t rules_last;      // failing rules of the last guard failure
   uint32_t train_timer;     // U
   uint32_t restarts;        // Rc
   bool     stop;            // no trigger, guard or limit until the next OFF or HOLD
@@ -769,7 +773,8 @@ struct Model::State {
   void equalizer_init();
   void guard_gain_update(const RxVector& v);
   void guard_measures_end();
-  bool guard_pass() const;
+  uint32_t guard_rules() const;
+  uint32_t guard_status() const;
   VecRecord&       record(int64_t seq) { return adapt_path.rec[seq & (kRecSlots - 1)]; }
   const VecRecord& record(int64_t seq) const { return adapt_path.rec[seq & (kRecSlots - 1)]; }
   bool window_flagged(int pair, int64_t last, int count) const;

@@ -176,18 +176,24 @@ bool Model::State::export_condition() const {
 }
 
 // Every enabled rule on every pair, from the measures, taps and fields as
-// they stand now; the result is registered for the next cycle.
-bool Model::State::guard_pass() const {
+// they stand now, as failure bits (GAIN in bit p, MAIN in bit 4 + p, B1 in
+// bit 8 + p); the result is registered for the next cycle.
+uint32_t Model::State::guard_rules() const {
+  uint32_t fails = 0;
   for (int p = 0; p < kPairs; ++p) {
     const Guard& g = guard[p];
-    if (gain_rule() && (g.gain < gain_min() || g.gain > gain_max())) return false;
-    if (main_rule() && !((g.main_line >> kMainTapDelay) & 1u)) return false;
+    if (gain_rule() && (g.gain < gain_min() || g.gain > gain_max())) fails |= 1u << p;
+    if (main_rule() && !((g.main_line >> kMainTapDelay) & 1u)) fails |= 1u << (4 + p);
     if (b1_rule() && super.b1_armed) {
       const int64_t diff = floor_shift(dfe_word[p][0], 8) - g.b1_preset;
-      if ((diff < 0 ? -diff : diff) > b1_window()) return false;
+      if ((diff < 0 ? -diff : diff) > b1_window()) fails |= 1u << (8 + p);
     }
   }
-  return true;
+  return fails;
+}
+
+uint32_t Model::State::guard_status() const {
+  return super.rules_last | ((super.restarts & 0xFu) << 16);
 }
 
 // A due retry restarts from TSET while Rc is below RESTART_LIMIT and stops
@@ -281,8 +287,9 @@ void Model::State::super_begin(const PortsIn& in) {
   s.restart_event = false;
 
   // guard rules of the previous cycle
-  s.guard_ok   = s.guard_next;
-  s.guard_next = guard_pass();
+  s.rules_q    = s.rules_next;
+  s.rules_next = guard_rules();
+  s.guard_ok   = s.rules_q == 0;
 
   // dwell counter and trigger on the MSE registers as they stand now
   const bool strobe = strobe_now();
@@ -393,7 +400,10 @@ void Model::State::super_end(const PortsIn& in, bool strobe) {
   // retry by the guard or TRAIN_LIMIT, judged on the export state of this cycle
   const bool training = s.phase == kPhaseTdfe || s.phase == kPhaseTadp;
   if (training && sched_en() && !s.stop) {
-    if (s.guard_fail) s.guard_event = true;
+    if (s.guard_fail) {
+      s.guard_event = true;
+      s.rules_last  = s.rules_q;
+    }
     const bool limit_due = train_limit() != 0 && s.train_timer + 1 >= train_limit() * 256u && !ex_running &&
                            !s.trigger && (s.phase == kPhaseTdfe || !started_before);
     if ((s.guard_fail || limit_due) && train_retry()) return;
