@@ -34,6 +34,7 @@ struct Options {
   std::string case_dir;
   uint64_t seed = 1;
   bool long_run = false;
+  bool guard_dump = false;   // print each pair's guard gain and FFE taps at the end of TRAIN
   bool trace = false;
   uint64_t max_cycles = 2000000;
 };

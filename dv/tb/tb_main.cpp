@@ -40,6 +40,8 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; ++i)
     if (std::strcmp(argv[i], "+long") == 0) options.long_run = true;
   for (int i = 1; i < argc; ++i)
+    if (std::strcmp(argv[i], "+guard_dump") == 0) options.guard_dump = true;
+  for (int i = 1; i < argc; ++i)
     if (std::strcmp(argv[i], "+trace") == 0) options.trace = true;
 
   auto& registry = tb::test_registry();

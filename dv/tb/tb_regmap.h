@@ -70,6 +70,7 @@ constexpr uint16_t kGuardGain    = 0x0DC;
 constexpr uint16_t kGuardCtrl    = 0x0E0;
 constexpr uint16_t kGuardFailCnt = 0x0E4;
 constexpr uint16_t kRestartCnt   = 0x0E8;
+constexpr uint16_t kGuardStatus  = 0x0EC;
 
 constexpr uint32_t kSchedTrainReset = 0x01002000;
 constexpr uint32_t kGuardGainReset  = 0x05A00360;
@@ -114,6 +115,7 @@ constexpr uint16_t kMse       = 0x24;
 constexpr uint16_t kSnrMargin = 0x28;
 constexpr uint16_t kPhase     = 0x2C;
 constexpr uint16_t kMseRef    = 0x34;
+constexpr uint16_t kGuardGainMeas = 0x38;
 
 // ============================================================================
 // Control fields and interrupt bits

@@ -25,6 +25,13 @@ constexpr uint16_t kGuardGain    = 0x0DC;
 constexpr uint16_t kGuardCtrl    = 0x0E0;
 constexpr uint16_t kGuardFailCnt = 0x0E4;
 constexpr uint16_t kRestartCnt   = 0x0E8;
+constexpr uint16_t kGuardStatus  = 0x0EC;
+constexpr uint16_t kGainMeas     = 0x38;
+
+constexpr uint32_t kGainFailMask = 0x0000000F;
+constexpr uint32_t kMainFailMask = 0x000000F0;
+constexpr uint32_t kB1FailMask   = 0x00000F00;
+constexpr int      kRestartsShift = 16;
 
 constexpr uint32_t kPresetEn = 1u << 4;
 constexpr uint32_t kFfePc    = 1u << 5;
@@ -337,6 +344,25 @@ static AdaptRun reference_run(const AdaptCaseRef& entry, bool long_file = false)
   return run;
 }
 
+// The cursor gain of the last block of TRAIN must lie inside the GAIN rule's
+// limits for a correct set. With +guard_dump the FFE taps are printed beside
+// it for the NumPy check of the measure against the taps.
+static void check_gain_measure(Bench& b) {
+  const uint32_t limits = b.read(train_reg::kGuardGain);
+  const int64_t gain_min = limits & 0xFFF;
+  const int64_t gain_max = (limits >> 16) & 0xFFF;
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t gain = static_cast<int32_t>(b.read(reg::pair_base(p) + train_reg::kGainMeas));
+    b.figure("guard_gain_pair" + std::to_string(p), static_cast<double>(gain), "1/128 level");
+    b.check(gain >= gain_min && gain <= gain_max, "pair " + std::to_string(p) + " GUARD_GAIN_MEAS " + std::to_string(gain) +
+                                                      " outside the GAIN limits at the end of TRAIN");
+    if (!b.options.guard_dump) continue;
+    std::string line = "GUARD pair " + std::to_string(p) + " gain " + std::to_string(gain) + " ffe";
+    for (int k = 0; k < 24; ++k) line += " " + std::to_string(sign_extend(b.coef_read(reg::ffe_word(p, k)), 28));
+    std::printf("%s\n", line.c_str());
+  }
+}
+
 static AdaptOutcome link_up(Bench& b, const CaseFile& c, const Preset& preset, const AdaptRun& run) {
   AdaptOutcome o;
   write_preset(b, preset);
@@ -384,6 +410,7 @@ static AdaptOutcome link_up(Bench& b, const CaseFile& c, const Preset& preset, c
   b.check(b.exports.complete() == 1, std::to_string(b.exports.complete()) + " complete export sets, one expected");
   b.check(guard_fails == 0, "GUARD_FAIL_CNT " + std::to_string(guard_fails) + " after training from the preset");
   b.check(restarts == 0, "RESTART_CNT " + std::to_string(restarts) + " after training from the preset");
+  check_gain_measure(b);
 
   // DATA: partner precodes with the exported set
   b.rx.clear();
@@ -586,6 +613,10 @@ static void train_until_full_retrain(Bench& b, const Preset& preset, const Train
     b.check(!(status & (DK_SUPER_STATUS_DONE | DK_SUPER_STATUS_ACTIVE)), tag + ": SUPER_STATUS shows an export");
     b.check(restarts == seen, tag + ": RESTART_CNT " + std::to_string(restarts));
     b.check(fails == (guard ? seen : 0u), tag + ": GUARD_FAIL_CNT " + std::to_string(fails));
+    const uint32_t guard_status = b.read(train_reg::kGuardStatus);
+    b.check((guard_status >> train_reg::kRestartsShift) == seen,
+            tag + ": GUARD_STATUS restart count " + std::to_string(guard_status >> train_reg::kRestartsShift));
+    b.check(guard || (guard_status & 0xFFFu) == 0, tag + ": GUARD_STATUS shows a guard failure after a training limit restart");
     b.check(irq & train_reg::kIrqRestart, tag + ": RESTART interrupt bit clear");
     b.check(!(b.read(DK_REG_STATUS) & train_reg::kStatusFullRetrain), tag + ": full-retrain request raised");
     b.write(DK_REG_IRQ_STATUS, train_reg::kIrqRestart);
@@ -653,6 +684,7 @@ TB_TEST(adapt_guard_late) {
   train_until_full_retrain(b, late, t, log, true, trial_bound);
 
   // the lock the guard rejected: main FFE tap after the cursor on every pair
+  uint32_t main_fails = 0;
   for (int p = 0; p < kPairs; ++p) {
     int main_tap = 0;
     int64_t largest = -1;
@@ -668,7 +700,24 @@ TB_TEST(adapt_guard_late) {
     b.figure("b1_pair" + std::to_string(p), (sign_extend(b.coef_read(dfe_word(p, 1)), 24) >> 8) / 8192.0, "");
     b.figure("mse_pair" + std::to_string(p), mse, "2^-14 level^2");
     b.check(main_tap == 7, "pair " + std::to_string(p) + " main FFE tap " + std::to_string(main_tap) + ", the late lock has 7");
+    if (main_tap != 6) main_fails |= 1u << (4 + p);
   }
+
+  // the last failure names the MAIN rule on every pair whose main tap is off
+  // the cursor, and the restart count stops at RESTART_LIMIT
+  const uint32_t guard_status = b.read(train_reg::kGuardStatus);
+  b.figure("guard_status", guard_status, "");
+  b.check((guard_status & train_reg::kMainFailMask) == main_fails,
+          "GUARD_STATUS MAIN failures " + std::to_string((guard_status & train_reg::kMainFailMask) >> 4) + ", expected " +
+              std::to_string(main_fails >> 4));
+  b.check((guard_status >> train_reg::kRestartsShift) == t.restart_limit,
+          "GUARD_STATUS restart count " + std::to_string(guard_status >> train_reg::kRestartsShift) + " at the stop");
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t gain = static_cast<int32_t>(b.read(reg::pair_base(p) + train_reg::kGainMeas));
+    b.figure("guard_gain_pair" + std::to_string(p), static_cast<double>(gain), "1/128 level");
+  }
+  b.figure("guard_gain_fails", (guard_status & train_reg::kGainFailMask), "");
+  b.figure("guard_b1_fails", (guard_status & train_reg::kB1FailMask) >> 8, "");
   check_after_full_retrain(b, t, log, true, trial_bound);
 }
 
@@ -719,6 +768,7 @@ TB_TEST(adapt_train_limit) {
   b.set_mode(kQuiet);
   b.run_strobes(1024);
   b.check(!b.out.full_retrain, "full_retrain_o still high in QUIET");
+  b.check((b.read(train_reg::kGuardStatus) >> train_reg::kRestartsShift) == 0, "GUARD_STATUS restart count kept in QUIET");
   b.write(DK_REG_IRQ_STATUS, 0xFFFFFFFF);
   const size_t before = log.restarts.size();
   b.partner.set_mode(PartnerMode::kPam2);
@@ -726,6 +776,8 @@ TB_TEST(adapt_train_limit) {
   b.run_strobes(t.holdoff + trial + 64);
   b.check(log.restarts.size() == before + 1, "no restart in the TRAIN after the stop");
   b.check(read_counter(b, train_reg::kRestartCnt) == t.restart_limit + 1, "RESTART_CNT did not count the restart after the stop");
+  b.check(b.read(train_reg::kGuardStatus) == (1u << train_reg::kRestartsShift),
+          "GUARD_STATUS is not one restart and no guard failure in the TRAIN after the stop");
   b.check(!(b.read(DK_REG_STATUS) & train_reg::kStatusFullRetrain), "full-retrain request raised by the first restart of a new TRAIN");
   b.check(log.export_cycle < 0, "export word on the port at cycle " + std::to_string(log.export_cycle));
 }

@@ -109,6 +109,7 @@ static std::vector<RegInfo> spec_registers() {
   r.push_back({0x0E0, 'W', 0x08000307, 0x3FFF0F07});
   r.push_back({0x0E4, 'C', 0, 0xFFFF});
   r.push_back({0x0E8, 'C', 0, 0xFFFF});
+  r.push_back({0x0EC, 'R', 0, 0x000F0FFF});
   for (int p = 0; p < kPairs; ++p) {
     const uint16_t base = reg::pair_base(p);
     for (uint16_t off = 0x00; off <= 0x20; off += 4) r.push_back({static_cast<uint16_t>(base + off), 'C', 0, 0xFFFF});
@@ -117,6 +118,7 @@ static std::vector<RegInfo> spec_registers() {
     r.push_back({static_cast<uint16_t>(base + reg::kPhase), 'R', 0, 0x3FF});
     r.push_back({static_cast<uint16_t>(base + 0x30), 'C', 0, 0xFFFF});
     r.push_back({static_cast<uint16_t>(base + 0x34), 'R', 0, 0xFFFFFF});
+    r.push_back({static_cast<uint16_t>(base + 0x38), 'R', 0, 0xFFFFFFFF});
   }
   return r;
 }
@@ -708,7 +710,7 @@ TB_TEST(apb_protocol) {
   b.check(window_waits > 0, "window access never waited behind a committed write at 2.5G");
 
   // PSLVERR cases
-  expect_error(b, false, 0x0EC, 0, 0, "unmapped read");
+  expect_error(b, false, 0x06C, 0, 0, "unmapped read");
   expect_error(b, true, 0x0FC, 1, 0xF, "unmapped write");
   expect_error(b, true, reg::kId, 1, 0xF, "write to ID");
   expect_error(b, true, reg::kStatus, 0, 0x0, "write to STATUS with no strobes");

@@ -43,6 +43,10 @@ static int recovery_mismatches() {
       HDR(DK_REG_ROLLBACK_CNT, reg::kRollbackCnt),          HDR(DK_REG_FAST_RETRAIN_CNT, reg::kFastRetrainCnt),
       HDR(DK_REG_FULL_RETRAIN_CNT, reg::kFullRetrainCnt),   HDR(DK_REG_ACK_IGNORED_CNT, reg::kAckIgnoredCnt),
       HDR(DK_PAIR_MSE_REF, reg::kMseRef),                   HDR(DK_PAIR_SAT_DFE, 0x30),
+      HDR(DK_PAIR_GUARD_GAIN_MEAS, reg::kGuardGainMeas),    HDR(DK_REG_GUARD_STATUS, reg::kGuardStatus),
+      HDR(DK_RST_PAIR_GUARD_GAIN_MEAS, 0),                  HDR(DK_RST_GUARD_STATUS, 0),
+      HDR(DK_GUARD_STATUS_GAIN_FAIL_MASK, 0x0000000F),      HDR(DK_GUARD_STATUS_MAIN_FAIL_MASK, 0x000000F0),
+      HDR(DK_GUARD_STATUS_B1_FAIL_MASK, 0x00000F00),        HDR(DK_GUARD_STATUS_RESTARTS_MASK, 0x000F0000),
       HDR(DK_RST_ADAPT_CTRL, 0),                            HDR(DK_RST_CKPT_STATUS, 0),
       HDR(DK_RST_CKPT_INJECT, 0),                           HDR(DK_RST_REC_STATUS, 0),
       HDR(DK_RST_REC_CEIL, 0x000011EC),                     HDR(DK_RST_REC_DIV, 0x20000100),
@@ -265,6 +269,7 @@ TB_TEST(header_check) {
       {DK_REG_SNAP_ABANDON_CNT, DK_RST_COUNTER}, {DK_REG_SNAP_PROMOTE_CNT, DK_RST_COUNTER},
       {DK_REG_ROLLBACK_CNT, DK_RST_COUNTER},    {DK_REG_FAST_RETRAIN_CNT, DK_RST_COUNTER},
       {DK_REG_FULL_RETRAIN_CNT, DK_RST_COUNTER}, {DK_REG_ACK_IGNORED_CNT, DK_RST_COUNTER},
+      {DK_REG_GUARD_STATUS, DK_RST_GUARD_STATUS},
   };
   for (const auto& r : resets) {
     char what[64];
@@ -287,6 +292,8 @@ TB_TEST(header_check) {
     b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_SNR_MARGIN)), DK_RST_PAIR_SNR_MARGIN, "pair SNR_MARGIN reset");
     b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_PHASE)), DK_RST_PAIR_PHASE, "pair PHASE reset");
     b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_MSE_REF)), DK_RST_PAIR_MSE_REF, "pair MSE_REF reset");
+    b.expect_read(static_cast<uint16_t>(DK_REG_PAIR(p, DK_PAIR_GUARD_GAIN_MEAS)), DK_RST_PAIR_GUARD_GAIN_MEAS,
+                  "pair GUARD_GAIN_MEAS reset");
   }
 
   // every RW field holds all ones and reads back within its mask
