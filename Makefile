@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test coverage mutants formal study-train study-canc synth syn-thp pnr gl-top clean
+.PHONY: all lint elab test coverage mutants formal study-train study-canc guard-gain synth syn-thp pnr gl-top clean
 
 all: lint elab test
 
@@ -85,6 +85,12 @@ study-train:
 
 study-canc:
 	python3 dv/py/train_study.py --push $(STUDY_FLAGS)
+
+# guard gain measure of the bit-exact model against the FFE taps
+GUARD_FLAGS ?=
+
+guard-gain: $(abspath $(BUILD_DIR))/model/top_full/Vtb $(abspath $(BUILD_DIR))/model/top_ap/Vtb
+	python3 dv/py/guard_gain.py --build-dir $(abspath $(BUILD_DIR))/model $(GUARD_FLAGS)
 
 # ============================================================================
 # Synthesis

@@ -28,6 +28,7 @@ PAM2_CODE   = 288
 ADC_MIN     = -512
 ADC_MAX     = 511
 MSE_SHIFT   = 11
+GAIN_BLOCK  = 16384      # symbols of one guard gain measure
 SNR_WINDOW  = 8192       # symbols per pair at the end of DATA
 
 PERIOD = {(False, "10g"): 1, (False, "5g"): 2, (False, "2g5"): 4,
@@ -151,6 +152,8 @@ class Result:
     guard_fails:  int = 0
     retrain:      bool = False
     rejected:     list = field(default_factory=list)
+    guard_gain:   np.ndarray = None          # gain measure of every pair at the last guard judgment
+    guard_ffe:    np.ndarray = None          # FFE taps at that judgment
     data_power:   np.ndarray = None
 
 
@@ -564,6 +567,8 @@ def simulate(case, rate, settings, plan, opts):
                 if dwell >= settings.export_dwell:
                     passed, measures = export_guard(settings, opts, ffe_out, sign, train_first, hi,
                                                     w_ffe, w_dfe, b1_preset if opts.preset is not None else None)
+                    result.guard_gain = measures["gain"].copy()
+                    result.guard_ffe = w_ffe.copy()
                     if passed:
                         export_vector = hi_w
                         export_taps = np.floor(w_dfe / 256.0).astype(np.int64)
@@ -635,12 +640,12 @@ def simulate(case, rate, settings, plan, opts):
 
 def export_guard(settings, opts, ffe_out, sign, train_first, now, w_ffe, w_dfe, b1_preset):
     """Rules of the export guard for every pair, judged with the trigger."""
-    blocks = (now - train_first) // 1024
+    blocks = (now - train_first) // GAIN_BLOCK
     gain = np.zeros(cm.PAIRS)
     if blocks > 0:
-        first = train_first + (blocks - 1) * 1024
-        yu = np.floor(ffe_out[:, first:first + 1024] + 0.5)
-        gain = np.floor(np.sum(yu * sign[:, first + DFE_TAPS:first + DFE_TAPS + 1024], axis=1) / 1024.0)
+        first = train_first + (blocks - 1) * GAIN_BLOCK
+        yu = np.floor(ffe_out[:, first:first + GAIN_BLOCK] + 0.5)
+        gain = np.floor(np.sum(yu * sign[:, first + DFE_TAPS:first + DFE_TAPS + GAIN_BLOCK], axis=1) / GAIN_BLOCK)
     filt = np.abs(np.floor(w_ffe / 256.0))
     main = filt[:, cm.FFE_CURSOR] >= filt.max(axis=1)
     b1 = np.floor(w_dfe[:, 0] / 256.0)
