@@ -853,6 +853,7 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x0E0   GUARD_CTRL         RW      0x08000307   [0] GAIN_EN, [1] MAIN_EN, [2] B1_EN, [11:8] RESTART_LIMIT, [29:16] B1_WINDOW
    0x0E4   GUARD_FAIL_CNT     RW0     0x00000000   [15:0] export guard failures
    0x0E8   RESTART_CNT        RW0     0x00000000   [15:0] training restarts
+   0x0EC   GUARD_STATUS       RO      0x00000000   [3:0] GAIN_FAIL, [7:4] MAIN_FAIL, [11:8] B1_FAIL, [19:16] RESTARTS, section 13.5
    0x100   pair registers     -       -            Pair p at 0x100 + 0x40 * p, below
    ======  =================  ======  ===========  ================================================
 
@@ -877,6 +878,7 @@ The table below lists the registers of pair ``p`` at offset ``0x100 + 0x40*p``.
    0x2C    PHASE           RO      0        [9:0] phase word of the pair
    0x30    SAT_DFE         RW0     0        [15:0] DFE saturations
    0x34    MSE_REF         RO      0        [23:0] reference MSE ``R[p]``, 0 while invalid
+   0x38    GUARD_GAIN_MEAS RO      0        [31:0] ``gain_o`` of the pair (section 11), sign-extended
    ======  ==============  ======  =======  ==========================================
 
 RW0 counters count events, saturate at 0xFFFF, and clear on any write with
@@ -946,8 +948,8 @@ of it, so a read in a later cycle includes it:
   (section 14.8),
 * the recovery events of section 15.5: the cycle after their cause.
 
-``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``CKPT_STATUS`` and
-``REC_STATUS`` read the live values.
+``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``GUARD_GAIN_MEAS``,
+``GUARD_STATUS``, ``CKPT_STATUS`` and ``REC_STATUS`` read the live values.
 
 9.6 Interrupts
 --------------
@@ -1137,6 +1139,23 @@ A valid vector of any other mode, and a flush, empty the block and set
 ``gain_o`` to 0, so ``gain_o`` is 0 until a block completes in the current
 TRAIN. For vector ``w`` the change is seen from cycle
 ``c_adc(w) + 19``, and for a flush in cycle ``f`` from cycle ``f + 1``.
+The host reads ``gain_o`` of pair ``p`` in ``GUARD_GAIN_MEAS`` (section 9.2).
+
+With correct decisions, ``Yu[n] = sum(m) g[m] * a[n - m]`` for the partner's
+PAM2 symbols ``a``, and ``s[n] = a[n - d]`` at the decision lag ``d``. The
+block mean is then ``g[d]`` plus the terms of every other lag, which average
+to zero over random data but spread the mean of one block with the standard
+deviation::
+
+   sigma = sqrt(sum(m != d) g[m]^2 / 16384)      (units 1/128 level)
+
+The post-cursors taken by the DFE count in this sum, because ``Yu`` is taken
+before the DFE. A measure after the DFE would not show a collapsed FFE, whose
+decisions the DFE alone can sustain. At 100 m 10G the first post-cursor is
+about 1.6 times the cursor and ``sigma`` is 23 to 26 (``make guard-gain``),
+so a correct set lies more than 11 ``sigma`` inside either limit of the reset
+``GUARD_GAIN``. A block of 1,024 symbols would have four times the spread,
+and the limits would lie less than three of its ``sigma`` away.
 
 12 Adaptation
 =============
@@ -1627,6 +1646,14 @@ not rejected by the guard.
 ``ADAPT_CTRL`` and the step fields reach the controls one cycle after they
 apply to the schedule (section 13.2).
 
+The rules of every pair are registered separately for ``GUARD_STATUS``. In a
+strobe cycle ``s`` in which the guard fails, ``GAIN_FAIL``, ``MAIN_FAIL`` and
+``B1_FAIL`` take the rules that failed in cycle ``s - 1``, one bit per pair
+(bit ``p`` of each field for pair ``p``), and the register shows them from
+cycle ``s + 1``. The fields keep the last failure until the next one, through
+a pass, an export and a mode change, and only reset clears them. A failure
+with several rules or pairs sets every bit that failed.
+
 13.5 Restart and training limit
 -------------------------------
 
@@ -1661,6 +1688,11 @@ due retry. ``RESTART_LIMIT`` has four bits, so one TRAIN makes at most 15
 restarts. A search over more cable classes than that leaves TRAIN through the
 full-retrain request of the stop, and the host continues it after TRAIN is
 entered again.
+
+``GUARD_STATUS.RESTARTS`` reads ``Rc``. It changes at the end of the strobe
+or flush cycle that changes ``Rc``, so after a restart at ``s`` it reads the
+new count from cycle ``s + 1``, and it reads 0 from the cycle after one whose
+next phase is HOLD or OFF.
 
 The events are reported in cycle ``s + 1``, also when it is a flush cycle:
 ``guard_fail`` for every failed guard (counted in ``GUARD_FAIL_CNT``),

@@ -50,6 +50,18 @@ configuration, the MSE and the guard measures, and must reach an export, a
 guard failure, a restart, a stop and both starts. Every output is compared
 with the model every cycle.
 
+The cursor gain measure of the export guard is checked outside CI by
+``make guard-gain``. It runs training tests on the model harness with
+``+guard_dump``, which prints ``GUARD_GAIN_MEAS`` and the FFE taps of every
+pair at the end of TRAIN, and computes the expected measure in NumPy
+(``dv/py/guard_gain.py``) from those taps and the cable model alone: the
+combined response ``g`` of cable and FFE, its decision lag (the first lag
+above half the largest tap) and the spread of a block mean given in the
+Interface Specification, section 11. A pair fails when its measure lies more
+than four standard deviations and one unit from ``g[d]``. With ``--numpy``
+the script checks the NumPy model's own measure at its guard judgment the
+same way.
+
 Gate-level runs sit outside CI. ``make gl-reset-<unit>`` starts a unit
 netlist from X in Icarus and checks its control outputs out of reset.
 ``make gl-top`` builds the full-build harness with the routed or synthesized
@@ -171,8 +183,9 @@ own tests.
        ``ADAPT_CTRL`` (the enables, ``SCHED_EN``, ``PRESET_EN``, and
        ``FFE_PC`` where the preset file says so) and the preset of the
        channel's class over the coefficient window, read back. Checks: TDFE
-       seen, one export, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 0, and no
-       symbol errors on noise-free channels. The slicer SNR is taken over the
+       seen, one export, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 0,
+       ``GUARD_GAIN_MEAS`` of every pair inside the ``GUARD_GAIN`` limits at
+       the end of TRAIN, and no symbol errors on noise-free channels. The slicer SNR is taken over the
        window of the NumPy reference (``dv/py/adapt_model.py``) at the end of
        DATA, at least 32,768 symbols per pair after at least 8,192 symbols of
        DATA. It must be steady (two standard deviations of the estimate, from
@@ -191,12 +204,17 @@ own tests.
        restarts the next rejection raises ``full_retrain_o``, ``STATUS``
        bit 8, ``FULL_RETRAIN_CNT`` and its interrupt, and the schedule stays
        in TADP with no export. The FFE main tap of every pair is then tap 7.
+       ``GUARD_STATUS`` counts every restart, and at the stop it holds
+       ``RESTARTS`` equal to ``RESTART_LIMIT`` and ``MAIN_FAIL`` set for
+       every pair whose main tap, read from the FFE taps, is not tap 6.
    * - ``adapt_train_limit``
      - ``TRAIN_LIMIT`` 40 on a correct preset: every attempt restarts on the
        limit, exactly ``T_SETTLE + TRAIN_LIMIT * 256`` strobes after the one
        before, with ``GUARD_FAIL_CNT`` 0, the same restart checks and the
-       same stop after ``RESTART_LIMIT``. QUIET drops the request, and the
-       next TRAIN restarts again instead of stopping.
+       same stop after ``RESTART_LIMIT``. ``GUARD_STATUS`` counts the
+       restarts and names no rule. QUIET drops the request and clears the
+       count, and the next TRAIN restarts again instead of stopping, with a
+       count of one.
    * - ``adapt_impulse``
      - Impulse bursts during training from the preset of the 100 m 2.5G
        channel, with the same SNR checks over the unflagged vectors and the
