@@ -870,9 +870,9 @@ finding without a fix is also listed in the known issues.
      - Case ``first_ffe_shift`` of ``make test-sched``, every adaptive top-level test
    * - T7
      - medium
-     - A gain measure over 1,024 symbols has a spread of about 0.06 at 100 m 10G, so some correct sets fail the GAIN rule.
-     - The block is 16,384 symbols (section 11).
-     - ``make test-eq``, ``adapt_100m_10g`` over five seeds (``make test-long``)
+     - A gain measure over 1,024 symbols has a spread of about 0.06 at 100 m 10G, so some correct sets fail the GAIN rule. A five-seed run made with that block rejected the correct set of data seed 5 (pair 0 measured 1,472 against ``GAIN_MAX`` 1,440), and training exported only at TRAIN vector 74,898.
+     - The block is 16,384 symbols (section 11). The spread of a block mean comes from the post-cursors that ``Yu`` still holds before the DFE, and section 11 states it. The bit-exact model with a 1,024-symbol block reproduces the rejection of seed 5, and with the specified block exports at vector 37,962 with 1,109 to 1,147 on the four pairs. ``GUARD_GAIN_MEAS`` makes the measure readable.
+     - ``make test-eq``, ``adapt_100m_10g`` over five seeds (``make test-long``), ``make guard-gain``
    * - T8
      - medium
      - A restart keeps the timing phase and the canceller state of the failed attempt, so the next attempt can fall into the same lock.
@@ -921,8 +921,8 @@ finding without a fix is also listed in the known issues.
    * - T17
      - low
      - Neither the host nor a test can see which pair failed which guard rule.
-     - None in this release.
-     - Not tested
+     - ``GUARD_STATUS`` holds the failing rules of every pair at the last guard failure and the restart count of the running TRAIN (sections 9.2, 13.4 and 13.5).
+     - ``adapt_guard_late``, ``adapt_train_limit``, ``adapt_train_limit_ap``, case ``check_gain_rule`` of ``make test-model``
    * - T18
      - low
      - The B1 compare in one cycle is about 2 ns, and the preset words and passes add about 21,000 flops.

@@ -60,15 +60,6 @@ list is the authority, and this section groups its entries.
        in the bit-exact model with the loop released from the TDFE entry
        (the phase word of pair 3 moved 131 codes against a bound of 128) and
        has not been run again with the present hold.
-   * - ``adapt_100m_10g`` (``make test-long``)
-     - On data seed 5 the export guard rejects the first set at 100 m 10G,
-       although every pair has its FFE main tap at the cursor and ``b1``
-       within 0.13 of its preset, so the GAIN rule failed. The restart then
-       exports at TRAIN vector 74,898, but the test requires
-       ``GUARD_FAIL_CNT`` 0 after a correct preset. Seeds 1 to
-       4 and the run of ``make test`` length pass. ``gain_o`` is not visible
-       at the ports, so the measure was not checked against an independent
-       computation.
    * - ``adapt_55m_10g`` (``make test-long``)
      - Each of the five data seeds has pair 1 0.50 to 0.54 dB above the
        NumPy mean of its own five seeds (43.77 to 43.81 against 43.27 dB).
@@ -105,8 +96,10 @@ weaknesses found by probes and by reasoning.
    * - Adaptive SNR with a data seed
      - ``make test`` runs each adaptive case on one data seed. The five-seed
        runs of ``make test-long`` were run on the bit-exact model standing in
-       for the design, and on the design only for data seed 5 of the 100 m
-       10G channel.
+       for the design (every noise-free case of both builds, with one export
+       guard judgment each and no rejection), and on the design only for
+       data seed 5 of the 100 m 10G channel, which exports at TRAIN vector
+       37,962 with no guard failure.
    * - DFE false lock
      - The DFE of section 12.5 learns only from its own decisions. With a
        large first post-cursor (``b1`` of 1.5) the eye starts closed, lock
@@ -131,6 +124,17 @@ weaknesses found by probes and by reasoning.
        export guard of section 13.4 rejects it with the GAIN rule enabled
        (the reset value). With every rule disabled the trigger exports it
        as before.
+   * - Gain block and the attempt
+     - The gain block of the GAIN rule is aligned neither with the training
+       attempt nor with the dwell. A restart does not empty it, so the first
+       block after a restart can hold symbols of the rejected set, and in the
+       ap build, where the reset ``EXPORT_DWELL`` of 16,384 strobes lasts one
+       block, the last complete block can begin before the dwell. With the
+       reset schedule at least two blocks complete in an attempt before its
+       first trigger, and no judgment of the five-seed runs of the bit-exact
+       model came near a limit (1,109 to 1,219 against 864 and 1,440). A
+       schedule that the host shortens (``FFE_HOLD``, ``ANNEAL``,
+       ``EXPORT_DWELL``) can judge a set by a block of the attempt before it.
    * - Timing hold in TRAIN
      - The timing loop receives no update in TSET, TDFE and the FFE anneal
        of TADP, after either start (Interface Specification, section 13.2).
