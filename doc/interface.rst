@@ -1155,7 +1155,7 @@ decisions the DFE alone can sustain. At 100 m 10G the first post-cursor is
 about 1.6 times the cursor and ``sigma`` is 23 to 26 (``make guard-gain``),
 so a correct set lies more than 11 ``sigma`` inside either limit of the reset
 ``GUARD_GAIN``. A block of 1,024 symbols would have four times the spread,
-and the limits would lie less than three of its ``sigma`` away.
+and the limits would lie only about three of its ``sigma`` away.
 
 12 Adaptation
 =============
