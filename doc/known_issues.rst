@@ -170,9 +170,6 @@ weaknesses found by probes and by reasoning.
        other bus write, although presets are not checkpointed (Design
        Review, T15). A host that writes presets often in DATA can keep the
        banks from being refreshed. Not tested.
-   * - Guard status
-     - No register shows which pair failed which export guard rule, or the
-       restart count of the running TRAIN (Design Review, T17).
    * - Cable class of the preset
      - The block does not choose the preset. The adaptive tests write the
        preset of the channel's own length, the pair average of the MMSE
