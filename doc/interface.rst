@@ -36,7 +36,8 @@ pair moved on one strobe.
 
 The block contains ``dk_thp``, ``dk_rxcond``, ``dk_echo``, ``dk_next``,
 ``dk_ffe``, ``dk_dfe``, ``dk_slicer``, ``dk_timing``, ``dk_super`` (training
-schedule, export and recovery), ``dk_ckpt`` and ``dk_regs``.
+schedule, export and recovery), ``dk_ckpt``, ``dk_diag`` (cable
+diagnostics) and ``dk_regs``.
 
 2 Clock, reset and symbol strobe
 ================================
@@ -853,7 +854,12 @@ write-only (reads return 0), W1C write one to clear, SH shadowed (section 9.3).
    0x0E0   GUARD_CTRL         RW      0x08000307   [0] GAIN_EN, [1] MAIN_EN, [2] B1_EN, [11:8] RESTART_LIMIT, [29:16] B1_WINDOW
    0x0E4   GUARD_FAIL_CNT     RW0     0x00000000   [15:0] export guard failures
    0x0E8   RESTART_CNT        RW0     0x00000000   [15:0] training restarts
+   0x0F0   DIAG_CTRL          RW      0x00000000   [0] START, [7:4] PAIRS, [8] POLARITY, section 16.3
+   0x0F4   DIAG_STATUS        RO      0x00000000   [0] BUSY, [5:4] PAIR, [8] ABORTED, section 16.3
+   0x0F8   DIAG_ERR_CNT       RW0     0x00000000   [15:0] diagnostic starts while busy
    0x100   pair registers     -       -            Pair p at 0x100 + 0x40 * p, below
+   0x200   diag results       RO      0            Pair p at 0x200 + 0x20 * p, section 16.3
+   0x300   diag settings      RW      build        Rate r at 0x300 + 0x40 * r, section 16.3
    ======  =================  ======  ===========  ================================================
 
 The table below lists the registers of pair ``p`` at offset ``0x100 + 0x40*p``.
@@ -944,10 +950,12 @@ of it, so a read in a later cycle includes it:
 * ``snap_done``, ``snap_abandon``, ``rb_corrected`` and ``rb_uncorrectable``
   raised in cycle ``c``: cycle ``c + 1``, when ``dk_ckpt`` reports them
   (section 14.8),
-* the recovery events of section 15.5: the cycle after their cause.
+* the recovery events of section 15.5: the cycle after their cause,
+* ``diag_done`` and ``diag_error``: the cycles of sections 16.4 and 16.6.
 
-``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``CKPT_STATUS`` and
-``REC_STATUS`` read the live values.
+``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``CKPT_STATUS``,
+``REC_STATUS``, ``DIAG_STATUS`` and the diagnostic results read the live
+values.
 
 9.6 Interrupts
 --------------
@@ -982,6 +990,7 @@ cycle. The table below lists the bits.
    16   FULL_RETRAIN      full_retrain
    17   ACK_IGNORED       ack_ignored
    18   RESTART           restart
+   19   DIAG_DONE         diag_done
    ===  ================  ==============================================
 
 10 Errors
@@ -1017,6 +1026,8 @@ The table below lists every error case and its outcome.
    Restart beyond ``RESTART_LIMIT``                    No export in this TRAIN, ``full_retrain_o``
    Export tap 1 outside ``[-16383, 16383]``            Limited, counted, ``SUPER_STATUS.LIMITED``
    Unwrapped phase beyond the limit                    ``timing_loss``
+   Diagnostic start while a scan runs                  Ignored, ``diag_error``, counted (section 16.6)
+   Abort cause during a diagnostic scan                Unfinished pairs aborted, ``diag_done`` (section 16.6)
    APB unmapped or illegal access                      ``pslverr_o``, no effect
    APB access begun in reset and held                  ``pslverr_o`` in the second cycle out of reset, no effect
    ==================================================  ==============================================================
@@ -1081,6 +1092,17 @@ coefficient bus.
   ``ckpt_evt_t`` to ``dk_regs``. It reports ``rec_evt_t`` and
   ``rec_status_t`` to ``dk_regs``, and takes the ``rec_cfg_t`` fields of the
   recovery registers.
+* ``dk_regs`` drives the diagnostic start pulse, ``DIAG_CTRL`` and the three
+  rate sets of section 16.3 to ``dk_diag`` from registers. ``dk_diag`` returns
+  the result registers, ``DIAG_STATUS`` and the ``diag_done`` and
+  ``diag_error`` events from registers. It takes ``ctrl_t`` and the
+  ``rb_start`` bit of ``ckpt_cmd_t`` to detect the abort cycles of section
+  16.6.
+* ``dk_diag`` sends its reads to ``dk_ckpt`` as ``cbus_rd_req_t`` (valid and
+  word address) from a register and takes ``diag_ready_o`` of ``dk_ckpt``,
+  also a register. ``dk_ckpt`` returns the answers in order as
+  ``cbus_rd_rsp_t`` (valid and read data) from a register. The diagnostic
+  never writes.
 
 The export guard of section 13.4 reads three measures of every pair, listed in
 the table below. Each is a register output, and the table gives its value in
@@ -2113,3 +2135,331 @@ with::
 Every episode reaches FR_REQ through the episode timer at the latest, and the
 strobe period is at most four clocks. A concurrent assertion in ``dk_super``
 checks the bound in simulation.
+
+16 Cable diagnostics
+====================
+
+A trained echo canceller holds the impulse response of everything its own
+transmit signal meets: the hybrid and the AFE first, then every impedance
+discontinuity along the cable. ``dk_diag`` reads the echo taps of the selected
+pairs over the coefficient bus and reports, per pair, the nearest significant
+reflection with its class and distance. A reflection with round-trip delay
+``tau`` appears ``tau / T`` taps after the hybrid's own peak, where ``T`` is
+the symbol period. An open end reflects with the sign of the incident wave, a
+short with the opposite sign, and a section of other impedance with a smaller
+coefficient of the sign of its impedance step. A terminated link partner
+reflects almost nothing.
+
+The host runs a scan in QUIET with a silent partner, where the cancellers
+learn the echo alone, or in DATA on the live taps. The scan changes no mode,
+writes no coefficient and only reads. It is not atomic: adaptation continues
+while the taps are read.
+
+16.1 Reach
+----------
+
+The table below gives the cable length per tap (velocity 0.68 c) and the reach
+of a scan with the reset settings of section 16.3, for a hybrid peak at tap 8.
+The first scanned tap is the origin plus ``SKIP``, and the last scanned tap is
+the last echo tap of the build.
+
+.. table:: Reach per rate and build
+
+   =====  ======  ===========  ==================  ==========  ===========
+   Build  Rate    Metres/tap   First scanned tap   Last tap    Reach
+   =====  ======  ===========  ==================  ==========  ===========
+   full   10G     0.127        22 (1.8 m)          255         31.5 m
+   full   5G      0.255        15 (1.8 m)          255         62.9 m
+   full   2.5G    0.510        13 (2.5 m)          255         125.9 m
+   ap     5G      0.255        15 (1.8 m)          127         30.3 m
+   ap     2.5G    0.510        13 (2.5 m)          127         60.6 m
+   =====  ======  ===========  ==================  ==========  ===========
+
+16.2 Scan of one pair
+---------------------
+
+Every tap value in this section is the 18 filter bits ``Fe[k]`` of the stored
+echo tap (section 5.3), that is bits ``[25:8]`` of the read word, two's
+complement. The magnitude ``|Fe[k]|`` is exact (``|-2^17| = 2^17``). ``E`` is
+the echo tap count of the build. The settings are those of the rate set
+selected by the current rate in the start cycle (section 16.4).
+
+Gain. The first read of a pair returns its ``GA`` (section 5.2). The gain
+``G = GA[23:8]`` (16 bits unsigned, 12 fraction bits) scales every threshold
+of the set::
+
+   Tm[s] = (MISMATCH[s] * G + 2^11) >> 12
+   Tf[s] = (FAULT[s]    * G + 2^11) >> 12
+
+``MISMATCH[s]`` and ``FAULT[s]`` are 16-bit unsigned, so the products are
+exact 32-bit values and ``Tm`` and ``Tf`` are 20-bit unsigned. Thresholds are
+therefore given in units of ``Fe`` at unit gain, before the AGC.
+
+Origin. The hybrid peak ``h`` is the tap in ``HYB_FIRST`` to
+``max(HYB_FIRST, HYB_LAST)`` with the largest ``|Fe[k]|``. Of several equal
+magnitudes the lowest tap is taken. The origin is the signed value
+``o = h + CAL``, and the first scanned tap is
+``f = max(0, o + SKIP)``. When ``f > E - 1`` no tap is scanned.
+
+Segments. Tap ``k`` (``k >= f``) lies in segment
+``s(k) = min(7, (k - o) >> SEG_SHIFT)``. ``k - o`` is never negative.
+
+Run. Tap ``k`` is above the mismatch threshold when ``|Fe[k]| > Tm[s(k)]``.
+The run is the first set of consecutive scanned taps that are all above the
+mismatch threshold, from the lowest scanned tap above it to the last tap
+before the next tap that is not above it, or to tap ``E - 1``. Its peak ``m``
+is the tap of the run with the largest ``|Fe[k]|``, the lowest one of several
+equal magnitudes. Taps after the run do not change the result.
+
+Class. The class follows from the run as given in the table below.
+``neg`` is ``(Fe[m] < 0) xor POLARITY`` and ``big`` is
+``|Fe[m]| > Tf[s(m)]``.
+
+.. table:: Result classes
+
+   ====  ==============  =============================================
+   Code  Class           Condition
+   ====  ==============  =============================================
+   0     none            After reset, or the pair was never scanned
+   1     no reflection   No scanned tap above the mismatch threshold
+   2     open            Run found, ``big``, not ``neg``
+   3     short           Run found, ``big``, ``neg``
+   4     high impedance  Run found, not ``big``, not ``neg``
+   5     low impedance   Run found, not ``big``, ``neg``
+   6     aborted         The scan of the pair did not finish (16.6)
+   ====  ==============  =============================================
+
+Flags. ``CUT`` (cut off at the reach limit) is set when the run contains tap
+``E - 1``. ``TAIL`` (possibly the hybrid's tail) is set when the run starts
+at ``f``. Both can be set together.
+
+Distance. With ``d = m - o`` (9 bits unsigned, at most 383)::
+
+   DIST = min(65535, (d * DIAG_SCALE + 2^7) >> 8)
+
+in centimetres, with ``DIAG_SCALE`` in units of 1/256 cm per tap. The product
+is exact (25 bits).
+
+Result. The pair's result registers (section 16.5) take the values in the
+table below when its scan finishes.
+
+.. table:: Result fields after a finished scan
+
+   ============  ==========================  ==========================
+   Field         Run found                   No reflection
+   ============  ==========================  ==========================
+   ``CLASS``     2 to 5                      1
+   ``CUT``       as above                    0
+   ``TAIL``      as above                    0
+   ``TAP``       ``m``                       0
+   ``HYB_TAP``   ``h``                       ``h``
+   ``DIST``      as above                    0
+   ``PEAK``      ``Fe[m]``                   0
+   ``HYB``       ``Fe[h]``                   ``Fe[h]``
+   ``GA``        ``GA`` as read              ``GA`` as read
+   ============  ==========================  ==========================
+
+16.3 Registers
+--------------
+
+The host writes ``DIAG_CTRL`` with ``START`` set and the pairs to scan. The
+table below gives the control and status registers.
+
+.. table:: Diagnostic control and status
+
+   ======  ==============  ======  ===========================================
+   Offset  Name            Access  Fields
+   ======  ==============  ======  ===========================================
+   0x0F0   DIAG_CTRL       RW      [0] START (write 1 to start, reads 0), [7:4] PAIRS mask, [8] POLARITY
+   0x0F4   DIAG_STATUS     RO      [0] BUSY, [5:4] PAIR scanned while busy, [8] ABORTED
+   0x0F8   DIAG_ERR_CNT    RW0     [15:0] starts while busy
+   ======  ==============  ======  ===========================================
+
+``PAIR`` shows the lowest selected pair whose scan has not finished while
+``BUSY`` is set, and 0 otherwise. ``ABORTED`` is set when a scan ends by an
+abort and cleared when a scan is started.
+
+The results of pair ``p`` are read-only registers at ``0x200 + 0x20*p``,
+listed in the table below. Offsets 0x14 to 0x1C of each block are unmapped.
+
+.. table:: Diagnostic result registers
+
+   ======  ===========  ======  =====================================================
+   Offset  Name         Access  Fields
+   ======  ===========  ======  =====================================================
+   0x00    DIAG_RESULT  RO      [2:0] CLASS, [4] CUT, [5] TAIL, [15:8] TAP, [23:16] HYB_TAP
+   0x04    DIAG_DIST    RO      [15:0] DIST in cm
+   0x08    DIAG_PEAK    RO      [17:0] PEAK, sign-extended to 32 bits
+   0x0C    DIAG_HYB     RO      [17:0] HYB, sign-extended to 32 bits
+   0x10    DIAG_GA      RO      [23:0] GA
+   ======  ===========  ======  =====================================================
+
+The settings of rate ``r`` (0 10G, 1 5G, 2 2.5G) are read-write registers at
+``0x300 + 0x40*r``, listed in the table below. Offsets 0x04, 0x0C and 0x30 to
+0x3C of each block are unmapped. The 10G set is present in the ap build and
+is never selected there.
+
+.. table:: Diagnostic rate settings
+
+   ======  ==============  ======  ================================================
+   Offset  Name            Access  Fields
+   ======  ==============  ======  ================================================
+   0x00    DIAG_WINDOW     RW      [5:0] HYB_FIRST, [13:8] HYB_LAST, [23:16] SKIP, [31:24] CAL (signed)
+   0x08    DIAG_SCALE      RW      [15:0] DIAG_SCALE (1/256 cm per tap), [18:16] SEG_SHIFT
+   0x10    DIAG_TH0        RW      [15:0] MISMATCH[0], [31:16] FAULT[0]
+   ...     ...             ...     ...
+   0x2C    DIAG_TH7        RW      [15:0] MISMATCH[7], [31:16] FAULT[7]
+   ======  ==============  ======  ================================================
+
+The reset values of ``DIAG_WINDOW`` and ``DIAG_SCALE`` are given in the table
+below. The hybrid window covers a phase movement of the echo of about six taps
+at 10G and fewer at the slower rates, where a close fault would otherwise
+fall into it. The skip passes the ringing of the hybrid, which lasts a fixed
+time.
+
+.. table:: Reset values of the window and scale
+
+   =====  ====  ===========  ==========  =====================================
+   Build  Rate  DIAG_WINDOW  DIAG_SCALE  Meaning
+   =====  ====  ===========  ==========  =====================================
+   both   10G   0x000E0E02   0x00050CBE  window 2 to 14, skip 14, 12.74 cm, shift 5
+   full   5G    0x00070D03   0x0005197B  window 3 to 13, skip 7, 25.48 cm, shift 5
+   full   2.5G  0x00050B05   0x000532F7  window 5 to 11, skip 5, 50.96 cm, shift 5
+   ap     5G    0x00070D03   0x0004197B  window 3 to 13, skip 7, 25.48 cm, shift 4
+   ap     2.5G  0x00050B05   0x000432F7  window 5 to 11, skip 5, 50.96 cm, shift 4
+   =====  ====  ===========  ==========  =====================================
+
+``CAL`` resets to 0 at every rate, because the hybrid peak and the peak of a
+reflection at zero distance fall on the same tap with the front-end filters
+of the channel models. The reset thresholds are given in the table below as
+``MISMATCH / FAULT`` per segment. The register word is
+``FAULT * 65536 + MISMATCH``. The 10G set is the same in both builds. The
+mismatch thresholds lie near 0.07 of the peak of a full reflection at the far
+end of the segment, and the fault thresholds near 0.35 of it.
+
+.. table:: Reset thresholds, MISMATCH / FAULT
+
+   =======  ============  ============  ============  ============  ============
+   Segment  10G           5G full       2.5G full     5G ap         2.5G ap
+   =======  ============  ============  ============  ============  ============
+   0        3097 / 15487  2609 / 13043  2079 / 10395  2785 / 13925  2344 / 11718
+   1        2725 / 13626  2083 / 10414  1414 / 7070   2609 / 13043  2079 / 10395
+   2        2257 / 11283  1520 / 7599   842 / 4210    2362 / 11812  1750 / 8748
+   3        1784 / 8920   1038 / 5189   587 / 2933    2083 / 10414  1414 / 7070
+   4        1359 / 6793   754 / 3770    441 / 2203    1796 / 8981   1106 / 5531
+   5        1003 / 5014   643 / 3217    298 / 1489    1520 / 7599   842 / 4210
+   6        873 / 4365    512 / 2561    230 / 1148    1265 / 6326   642 / 3212
+   7        803 / 4016    416 / 2081    183 / 917     1148 / 5739   617 / 3085
+   =======  ============  ============  ============  ============  ============
+
+16.4 Scan sequence and cycles
+-----------------------------
+
+A write to ``DIAG_CTRL`` with ``START`` set and ``pstrb_i[0]`` set, whose
+access cycle is ``a``, makes ``u = a + 1`` the start cycle. A start in a
+cycle in which ``BUSY`` is set is an error (section 16.6). Otherwise the start
+is taken: ``PAIRS``, ``POLARITY`` and the rate set of the current rate are
+taken as they stand in ``u`` (a write whose access cycle is ``u - 1`` or
+earlier is included), and later writes do not change the running scan.
+``BUSY`` is set from ``u + 1`` through the cycle in which the scan ends, so a
+scan that ends in ``u`` never shows it.
+
+The selected pairs are scanned one after the other in ascending order. A scan
+with no pair selected ends in ``u``. For each pair ``p`` the engine issues
+reads to the coefficient bus in this order:
+
+1. ``GA`` (word ``p*0x400 + 0x240``),
+2. the window taps ``HYB_FIRST`` to ``max(HYB_FIRST, HYB_LAST)`` in ascending
+   order (word ``p*0x400 + k``),
+3. the scanned taps ``f`` to ``E - 1`` in ascending order.
+
+``dk_diag`` is the fourth requester of the coefficient bus, after the APB
+window, the rollback and the snapshot. It presents one read at a time from a
+register, and a read is accepted in a cycle in which it is presented and
+``dk_ckpt`` shows ready. The next read of the order above is presented in the
+cycle after the acceptance, so reads go out one per cycle while the bus is
+free. A read is presented only while fewer than 8 accepted reads are
+unanswered. Section 14.1 gives the cycles from the acceptance to the request
+cycle on the bus and to the answer. The word is sampled as section 8.1 states.
+Every accepted read is answered, in order, also after an abort.
+
+The cycles of pair ``p`` are the following, with ``g`` the cycle in which the
+answer to its ``GA`` read reaches ``dk_diag``, ``w`` that of its last window
+tap and ``l`` that of its last scanned tap:
+
+* The ``GA`` read of the first selected pair is presented in ``u + 1``, and
+  that of every later pair in the cycle after the result cycle of the pair
+  before it. The first window read follows it as above.
+* The first scanned tap is presented in ``b = max(w + 3, g + 17)``.
+* The results are written at the end of the result cycle ``e = l + 4``, or
+  ``e = b`` when no tap is scanned.
+
+The scan ends in the result cycle of the last selected pair. ``BUSY`` is
+clear from the next cycle, and the ``diag_done`` event is reported in that
+cycle (section 9.5).
+
+16.5 Results and reset
+----------------------
+
+The results of a pair are written in one cycle, at the end of its result
+cycle, and stay until the end of the next result cycle of that pair. A pair
+that is not selected keeps its results. An APB read of a result register
+whose setup cycle is the result cycle returns the old value, and one whose
+setup cycle is later returns the new value (section 9.1).
+
+A block reset stops a scan at once. It clears every result to 0 (class
+none), ``DIAG_STATUS`` to 0, ``DIAG_ERR_CNT`` to 0 and the ``DIAG_DONE``
+interrupt status bit to 0, as it does every register, and raises no event.
+Reads accepted before the reset are not answered. A start written in the
+first access possible after reset is taken like any other.
+
+16.6 Abort and errors
+---------------------
+
+A cycle ``c`` is an abort cycle when any of these holds:
+
+* ``c`` is a flush cycle (section 2.2), which covers every rate change,
+* the current mode in ``c`` differs from the current mode in ``c - 1``,
+* the supervisor issues ``rb_start`` in ``c`` (section 14.7), whether or not
+  a rollback starts.
+
+An abort cycle ends a running scan in ``c``, unless ``c`` is the result cycle
+of the last selected pair, which then finishes normally. Every selected pair
+whose result cycle is not ``c`` or earlier is written with class aborted and
+every other field 0 at the end of ``c``. A pair whose result cycle is ``c``
+gets its normal result. ``ABORTED`` is set at the end of ``c``, ``BUSY`` is
+clear from ``c + 1``, and ``diag_done`` is reported in ``c + 1``, so the host
+is never left waiting. The answers to reads accepted in ``c`` or before are
+dropped when they arrive, also after a new start.
+
+A start taken in an abort cycle (``u = c``) issues no read: every selected
+pair is written aborted at the end of ``u``, and ``diag_done`` is reported in
+``u + 1``. A start in the cycle of a ``rb_start`` is such a case.
+
+A start in a cycle in which ``BUSY`` is set is ignored and reported as the
+``diag_error`` event in the next cycle, which increments ``DIAG_ERR_CNT``.
+This holds also when that cycle is an abort cycle or a result cycle, and the
+running scan continues or ends as if the start had not been written. A start
+in the cycle after the scan ends is taken.
+
+16.7 Coinciding events
+----------------------
+
+The table below gives the outcome of the events that can meet in one cycle.
+
+.. table:: Coinciding events
+
+   ======================================================  ===================================================
+   Events in one cycle                                     Outcome
+   ======================================================  ===================================================
+   APB read setup cycle and a result cycle                 Old value returned
+   Start and abort cause, ``BUSY`` clear                   Scan taken and ended at once, selected pairs aborted
+   Start and ``rb_start``, ``BUSY`` clear                  Same as above, the rollback runs normally
+   Start and abort cause, ``BUSY`` set                     Start counted as an error, running scan aborted
+   Start and the last result cycle                         Start counted as an error, scan finishes normally
+   Abort cause and a result cycle other than the last      That pair's result kept, later pairs aborted
+   Scan read sampling a word that a bus write updates      Value before the write (section 8.1)
+   Scan read sampling a word that a rollback writes        Value before the write (section 8.1)
+   Scan read sampling a word that adaptation updates       Value before the update (section 8.1)
+   ``DIAG_CTRL`` or rate-set write during a scan           Register written, running scan unchanged
+   ======================================================  ===================================================

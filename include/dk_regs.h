@@ -74,6 +74,9 @@ extern "C" {
 #define DK_REG_GUARD_CTRL         0x0E0u
 #define DK_REG_GUARD_FAIL_CNT     0x0E4u
 #define DK_REG_RESTART_CNT        0x0E8u
+#define DK_REG_DIAG_CTRL          0x0F0u
+#define DK_REG_DIAG_STATUS        0x0F4u
+#define DK_REG_DIAG_ERR_CNT       0x0F8u
 
 /* pair register block */
 #define DK_NUM_PAIRS              4u
@@ -101,6 +104,30 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 {
     return DK_REG_PAIR_BASE + DK_REG_PAIR_STRIDE * (uint32_t)pair + reg;
 }
+
+/* diagnostic result block per pair */
+#define DK_REG_DIAG_PAIR_BASE     0x200u
+#define DK_REG_DIAG_PAIR_STRIDE   0x020u
+
+#define DK_DIAG_RESULT            0x00u
+#define DK_DIAG_DIST              0x04u
+#define DK_DIAG_PEAK              0x08u
+#define DK_DIAG_HYB               0x0Cu
+#define DK_DIAG_GA                0x10u
+
+#define DK_REG_DIAG_PAIR(p, reg)  (DK_REG_DIAG_PAIR_BASE + DK_REG_DIAG_PAIR_STRIDE * (uint32_t)(p) + (uint32_t)(reg))
+
+/* diagnostic settings per rate (DK_RATE_10G, DK_RATE_5G, DK_RATE_2G5) */
+#define DK_REG_DIAG_RATE_BASE     0x300u
+#define DK_REG_DIAG_RATE_STRIDE   0x040u
+#define DK_DIAG_SEGMENTS          8u
+
+#define DK_DIAG_WINDOW            0x00u
+#define DK_DIAG_SCALE             0x08u
+#define DK_DIAG_TH0               0x10u
+
+#define DK_REG_DIAG_RATE(r, reg)  (DK_REG_DIAG_RATE_BASE + DK_REG_DIAG_RATE_STRIDE * (uint32_t)(r) + (uint32_t)(reg))
+#define DK_REG_DIAG_TH(r, s)      DK_REG_DIAG_RATE(r, DK_DIAG_TH0 + 4u * (uint32_t)(s))
 
 /* ============================================================================
  * Reset values
@@ -155,6 +182,41 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_RST_REC_VERIFY         0x40000800u
 #define DK_RST_REC_RETRAIN        0x40001000u
 #define DK_RST_REC_LIMIT          0x00802000u
+#define DK_RST_DIAG_CTRL          0x00000000u
+#define DK_RST_DIAG_STATUS        0x00000000u
+#define DK_RST_DIAG_RESULT        0x00000000u
+
+/* diagnostic window and scale per rate, full and ap build */
+#define DK_RST_DIAG_WINDOW_10G        0x000E0E02u
+#define DK_RST_DIAG_WINDOW_5G         0x00070D03u
+#define DK_RST_DIAG_WINDOW_2G5        0x00050B05u
+#define DK_RST_DIAG_SCALE_10G         0x00050CBEu
+#define DK_RST_DIAG_SCALE_5G          0x0005197Bu
+#define DK_RST_DIAG_SCALE_2G5         0x000532F7u
+#define DK_RST_DIAG_SCALE_10G_AP      0x00050CBEu
+#define DK_RST_DIAG_SCALE_5G_AP       0x0004197Bu
+#define DK_RST_DIAG_SCALE_2G5_AP      0x000432F7u
+
+/* diagnostic thresholds per rate and segment, FAULT << 16 | MISMATCH */
+#define DK_DIAG_TH_WORD(fault, mismatch) (((uint32_t)(fault) << 16) | (uint32_t)(mismatch))
+
+static const uint32_t dk_rst_diag_th_full[3][8] = {
+    {DK_DIAG_TH_WORD(15487, 3097), DK_DIAG_TH_WORD(13626, 2725), DK_DIAG_TH_WORD(11283, 2257), DK_DIAG_TH_WORD(8920, 1784),
+     DK_DIAG_TH_WORD(6793, 1359),  DK_DIAG_TH_WORD(5014, 1003),  DK_DIAG_TH_WORD(4365, 873),   DK_DIAG_TH_WORD(4016, 803)},
+    {DK_DIAG_TH_WORD(13043, 2609), DK_DIAG_TH_WORD(10414, 2083), DK_DIAG_TH_WORD(7599, 1520),  DK_DIAG_TH_WORD(5189, 1038),
+     DK_DIAG_TH_WORD(3770, 754),   DK_DIAG_TH_WORD(3217, 643),   DK_DIAG_TH_WORD(2561, 512),   DK_DIAG_TH_WORD(2081, 416)},
+    {DK_DIAG_TH_WORD(10395, 2079), DK_DIAG_TH_WORD(7070, 1414),  DK_DIAG_TH_WORD(4210, 842),   DK_DIAG_TH_WORD(2933, 587),
+     DK_DIAG_TH_WORD(2203, 441),   DK_DIAG_TH_WORD(1489, 298),   DK_DIAG_TH_WORD(1148, 230),   DK_DIAG_TH_WORD(917, 183)},
+};
+
+static const uint32_t dk_rst_diag_th_ap[3][8] = {
+    {DK_DIAG_TH_WORD(15487, 3097), DK_DIAG_TH_WORD(13626, 2725), DK_DIAG_TH_WORD(11283, 2257), DK_DIAG_TH_WORD(8920, 1784),
+     DK_DIAG_TH_WORD(6793, 1359),  DK_DIAG_TH_WORD(5014, 1003),  DK_DIAG_TH_WORD(4365, 873),   DK_DIAG_TH_WORD(4016, 803)},
+    {DK_DIAG_TH_WORD(13925, 2785), DK_DIAG_TH_WORD(13043, 2609), DK_DIAG_TH_WORD(11812, 2362), DK_DIAG_TH_WORD(10414, 2083),
+     DK_DIAG_TH_WORD(8981, 1796),  DK_DIAG_TH_WORD(7599, 1520),  DK_DIAG_TH_WORD(6326, 1265),  DK_DIAG_TH_WORD(5739, 1148)},
+    {DK_DIAG_TH_WORD(11718, 2344), DK_DIAG_TH_WORD(10395, 2079), DK_DIAG_TH_WORD(8748, 1750),  DK_DIAG_TH_WORD(7070, 1414),
+     DK_DIAG_TH_WORD(5531, 1106),  DK_DIAG_TH_WORD(4210, 842),   DK_DIAG_TH_WORD(3212, 642),   DK_DIAG_TH_WORD(3085, 617)},
+};
 
 /* ============================================================================
  * Fields
@@ -462,7 +524,60 @@ static inline uint32_t dk_reg_pair(unsigned pair, uint32_t reg)
 #define DK_IRQ_FULL_RETRAIN       0x00010000u
 #define DK_IRQ_ACK_IGNORED        0x00020000u
 #define DK_IRQ_RESTART            0x00040000u
-#define DK_IRQ_MASK               0x0007FFFFu
+#define DK_IRQ_DIAG_DONE          0x00080000u
+#define DK_IRQ_MASK               0x000FFFFFu
+
+/* DIAG_CTRL, DIAG_STATUS */
+#define DK_DIAG_CTRL_START                0x00000001u
+#define DK_DIAG_CTRL_PAIRS_SHIFT          4u
+#define DK_DIAG_CTRL_PAIRS_MASK           0x000000F0u
+#define DK_DIAG_CTRL_POLARITY             0x00000100u
+#define DK_DIAG_CTRL_MASK                 0x000001F1u
+#define DK_DIAG_STATUS_BUSY               0x00000001u
+#define DK_DIAG_STATUS_PAIR_SHIFT         4u
+#define DK_DIAG_STATUS_PAIR_MASK          0x00000030u
+#define DK_DIAG_STATUS_ABORTED            0x00000100u
+
+/* DIAG_RESULT and the other result words */
+#define DK_DIAG_RESULT_CLASS_SHIFT        0u
+#define DK_DIAG_RESULT_CLASS_MASK         0x00000007u
+#define DK_DIAG_RESULT_CUT                0x00000010u
+#define DK_DIAG_RESULT_TAIL               0x00000020u
+#define DK_DIAG_RESULT_TAP_SHIFT          8u
+#define DK_DIAG_RESULT_TAP_MASK           0x0000FF00u
+#define DK_DIAG_RESULT_HYB_TAP_SHIFT      16u
+#define DK_DIAG_RESULT_HYB_TAP_MASK       0x00FF0000u
+#define DK_DIAG_DIST_MASK                 0x0000FFFFu
+#define DK_DIAG_PEAK_BITS                 18u
+#define DK_DIAG_GA_MASK                   0x00FFFFFFu
+
+#define DK_DIAG_CLASS_NONE                0u
+#define DK_DIAG_CLASS_NO_REFLECTION       1u
+#define DK_DIAG_CLASS_OPEN                2u
+#define DK_DIAG_CLASS_SHORT               3u
+#define DK_DIAG_CLASS_HIGH_Z              4u
+#define DK_DIAG_CLASS_LOW_Z               5u
+#define DK_DIAG_CLASS_ABORTED             6u
+
+/* DIAG_WINDOW, DIAG_SCALE and DIAG_TH0 to DIAG_TH7 */
+#define DK_DIAG_WINDOW_HYB_FIRST_SHIFT    0u
+#define DK_DIAG_WINDOW_HYB_FIRST_MASK     0x0000003Fu
+#define DK_DIAG_WINDOW_HYB_LAST_SHIFT     8u
+#define DK_DIAG_WINDOW_HYB_LAST_MASK      0x00003F00u
+#define DK_DIAG_WINDOW_SKIP_SHIFT         16u
+#define DK_DIAG_WINDOW_SKIP_MASK          0x00FF0000u
+#define DK_DIAG_WINDOW_CAL_SHIFT          24u
+#define DK_DIAG_WINDOW_CAL_MASK           0xFF000000u
+#define DK_DIAG_WINDOW_MASK               0xFFFF3F3Fu
+#define DK_DIAG_SCALE_SCALE_SHIFT         0u
+#define DK_DIAG_SCALE_SCALE_MASK          0x0000FFFFu
+#define DK_DIAG_SCALE_SEG_SHIFT_SHIFT     16u
+#define DK_DIAG_SCALE_SEG_SHIFT_MASK      0x00070000u
+#define DK_DIAG_SCALE_MASK                0x0007FFFFu
+#define DK_DIAG_TH_MISMATCH_SHIFT         0u
+#define DK_DIAG_TH_MISMATCH_MASK          0x0000FFFFu
+#define DK_DIAG_TH_FAULT_SHIFT            16u
+#define DK_DIAG_TH_FAULT_MASK             0xFFFF0000u
 
 /* ============================================================================
  * Coefficient bus word addresses
