@@ -1101,8 +1101,9 @@ coefficient bus.
 * ``dk_diag`` sends its reads to ``dk_ckpt`` as ``cbus_rd_req_t`` (valid and
   word address) from a register and takes ``diag_ready_o`` of ``dk_ckpt``,
   also a register. ``dk_ckpt`` returns the answers in order as
-  ``cbus_rd_rsp_t`` (valid and read data) from a register. The diagnostic
-  never writes.
+  ``cbus_rd_rsp_t`` (valid and read data) from a register. ``dk_diag`` also
+  drives a flush from a register, which drops its reads in ``dk_ckpt``
+  (section 16.6). The diagnostic never writes.
 
 The export guard of section 13.4 reads three measures of every pair, listed in
 the table below. Each is a register output, and the table gives its value in
@@ -2381,7 +2382,7 @@ cycle after the acceptance, so reads go out one per cycle while the bus is
 free. A read is presented only while fewer than 8 accepted reads are
 unanswered. Section 14.1 gives the cycles from the acceptance to the request
 cycle on the bus and to the answer. The word is sampled as section 8.1 states.
-Every accepted read is answered, in order, also after an abort.
+Answers return in order.
 
 The cycles of pair ``p`` are the following, with ``g`` the cycle in which the
 answer to its ``GA`` read reaches ``dk_diag``, ``w`` that of its last window
@@ -2429,8 +2430,11 @@ whose result cycle is not ``c`` or earlier is written with class aborted and
 every other field 0 at the end of ``c``. A pair whose result cycle is ``c``
 gets its normal result. ``ABORTED`` is set at the end of ``c``, ``BUSY`` is
 clear from ``c + 1``, and ``diag_done`` is reported in ``c + 1``, so the host
-is never left waiting. The answers to reads accepted in ``c`` or before are
-dropped when they arrive, also after a new start.
+is never left waiting. In ``c + 1`` ``dk_diag`` raises its flush to
+``dk_ckpt``, which drops every diagnostic read that it holds or has in flight
+(section 14.1). An answer that still reaches ``dk_diag`` in ``c + 1`` is
+ignored, and no answer to a read of the ended scan arrives later. The flush is
+raised after every abort cycle, also when no scan runs.
 
 A start taken in an abort cycle (``u = c``) issues no read: every selected
 pair is written aborted at the end of ``u``, and ``diag_done`` is reported in
