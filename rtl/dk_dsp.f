@@ -1,4 +1,5 @@
 rtl/pkg/dk_pkg.sv
+rtl/diag/dk_diag_pkg.sv
 rtl/wrap/dk_rst_sync.sv
 rtl/wrap/dk_ram_sp.sv
 rtl/cbus/dk_cbus_port.sv
@@ -34,7 +35,9 @@ rtl/regs/dk_regs_pkg.sv
 rtl/regs/dk_counter.sv
 rtl/regs/dk_stats.sv
 rtl/regs/dk_coef_window.sv
+rtl/regs/dk_diag_regs.sv
 rtl/regs/dk_regs.sv
+rtl/diag/dk_diag.sv
 rtl/super/dk_recov.sv
 rtl/super/dk_sched.sv
 rtl/super/dk_export.sv

@@ -7,6 +7,7 @@
 module dk_regs
   import dk_pkg::*;
   import dk_regs_pkg::*;
+  import dk_diag_pkg::*;
 #(
   parameter bit ApBuild = 1'b0
 ) (
@@ -48,6 +49,7 @@ module dk_regs
   input  super_status_t                       super_status_i,
   input  ckpt_evt_t                           ckpt_evt_i,
   input  rec_evt_t                            rec_evt_i,
+  input  diag_evt_t                           diag_evt_i,
 
   // status
   input  logic [NumPairs-1:0]                 thp_ready_i,
@@ -56,7 +58,12 @@ module dk_regs
   input  logic [NumPairs-1:0][PhaseWidth-1:0] phase_i,
   input  ckpt_status_t                        ckpt_status_i,
   input  rec_status_t                         rec_status_i,
-  output logic                                irq_o
+  output logic                                irq_o,
+
+  // cable diagnostics
+  output diag_cfg_t                           diag_cfg_o,
+  input  diag_result_t [NumPairs-1:0]         diag_result_i,
+  input  diag_status_t                        diag_status_i
 );
 
   // block code, major and minor version
@@ -124,6 +131,10 @@ module dk_regs
   pair_reg_e    pair_reg;
   logic         mapped;
   logic         read_only;
+  logic         in_diag;
+  logic         diag_mapped;
+  logic         diag_read_only;
+  logic [31:0]  diag_rdata;
 
   assign addr       = {paddr_i[11:2], 2'b00};
   assign in_pair    = (addr >= AddrPairBase) && (addr < AddrPairEnd);
@@ -133,7 +144,10 @@ module dk_regs
   always_comb begin
     mapped    = 1'b1;
     read_only = 1'b0;
-    if (in_pair) begin
+    if (in_diag) begin
+      mapped    = diag_mapped;
+      read_only = diag_read_only;
+    end else if (in_pair) begin
       mapped    = addr[5:2] <= PairMseRef;
       read_only = !pair_counter(addr[5:2]);
     end else begin
@@ -152,7 +166,7 @@ module dk_regs
         AddrRecLimit, AddrEccCorrCnt, AddrEccUncorrCnt, AddrSnapDoneCnt, AddrSnapAbandonCnt,
         AddrSnapPromoteCnt, AddrRollbackCnt, AddrFastRetrainCnt, AddrFullRetrainCnt,
         AddrAckIgnoredCnt, AddrSchedTrain, AddrGuardGain, AddrGuardCtrl, AddrGuardFailCnt,
-        AddrRestartCnt: begin
+        AddrRestartCnt, AddrDiagErrCnt: begin
           read_only = 1'b0;
         end
         default: begin
@@ -456,6 +470,28 @@ module dk_regs
   end
 
   // ==========================================================================
+  // Cable diagnostics
+  // ==========================================================================
+
+  dk_diag_regs #(
+    .ApBuild(ApBuild)
+  ) u_diag_regs (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .addr_i     (addr),
+    .write_i    (write),
+    .wdata_i    (pwdata_i),
+    .strb_i     (pstrb_i),
+    .hit_o      (in_diag),
+    .mapped_o   (diag_mapped),
+    .read_only_o(diag_read_only),
+    .rdata_o    (diag_rdata),
+    .cfg_o      (diag_cfg_o),
+    .result_i   (diag_result_i),
+    .status_i   (diag_status_i)
+  );
+
+  // ==========================================================================
   // Statistics and interrupts
   // ==========================================================================
 
@@ -481,6 +517,7 @@ module dk_regs
     .exp_evt_i     (exp_evt_i),
     .ckpt_evt_i    (ckpt_evt_i),
     .rec_evt_i     (rec_evt_i),
+    .diag_evt_i    (diag_evt_i),
     .rdata_o       (stats_rdata),
     .irq_o         (irq_o)
   );
@@ -515,7 +552,9 @@ module dk_regs
 
   always_comb begin
     read_value = '0;
-    if (in_pair) begin
+    if (in_diag) begin
+      read_value = diag_rdata;
+    end else if (in_pair) begin
       case (pair_reg)
         PairMse:       read_value = 32'(mse_i[pair_index]);
         PairSnrMargin: read_value = 32'(margin[pair_index]);

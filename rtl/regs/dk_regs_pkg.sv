@@ -66,9 +66,18 @@ package dk_regs_pkg;
   localparam logic [11:0] AddrGuardCtrl = 12'h0E0;
   localparam logic [11:0] AddrGuardFailCnt = 12'h0E4;
   localparam logic [11:0] AddrRestartCnt = 12'h0E8;
+  localparam logic [11:0] AddrDiagCtrl = 12'h0F0;
+  localparam logic [11:0] AddrDiagStatus = 12'h0F4;
+  localparam logic [11:0] AddrDiagErrCnt = 12'h0F8;
 
   localparam logic [11:0] AddrPairBase = 12'h100;
   localparam logic [11:0] AddrPairEnd = 12'h200;
+
+  // diagnostic results per pair and settings per rate
+  localparam logic [11:0] AddrDiagResultBase = 12'h200;
+  localparam logic [11:0] AddrDiagResultEnd = 12'h280;
+  localparam logic [11:0] AddrDiagRateBase = 12'h300;
+  localparam logic [11:0] AddrDiagRateEnd = 12'h3C0;
 
   // pair registers, word index inside the pair block
   typedef enum logic [3:0] {
@@ -119,7 +128,8 @@ package dk_regs_pkg;
   localparam int unsigned IrqFullRetrain = 16;
   localparam int unsigned IrqAckIgnored = 17;
   localparam int unsigned IrqRestart = 18;
-  localparam int unsigned IrqBits = 19;
+  localparam int unsigned IrqDiagDone = 19;
+  localparam int unsigned IrqBits = 20;
 
   // recovery and checkpoint counters in address order from ECC_CORR_CNT
   typedef enum logic [3:0] {

@@ -7,6 +7,7 @@
 module dk_stats
   import dk_pkg::*;
   import dk_regs_pkg::*;
+  import dk_diag_pkg::*;
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -31,6 +32,7 @@ module dk_stats
   input  exp_evt_t                 exp_evt_i,
   input  ckpt_evt_t                ckpt_evt_i,
   input  rec_evt_t                 rec_evt_i,
+  input  diag_evt_t                diag_evt_i,
 
   // read data of the counters and interrupt registers, 0 for other addresses
   output logic      [        31:0] rdata_o,
@@ -121,6 +123,7 @@ module dk_stats
     irq_event[IrqFullRetrain]    = rec_evt_i.full_retrain;
     irq_event[IrqAckIgnored]     = rec_evt_i.ack_ignored;
     irq_event[IrqRestart]        = exp_evt_i.restart;
+    irq_event[IrqDiagDone]       = diag_evt_i.done;
   end
 
   always_comb begin
@@ -157,6 +160,7 @@ module dk_stats
   logic [CountWidth-1:0] limit_count;
   logic [CountWidth-1:0] guard_fail_count;
   logic [CountWidth-1:0] restart_count;
+  logic [CountWidth-1:0] diag_error_count;
 
   dk_counter #(
     .Width(CountWidth)
@@ -216,6 +220,17 @@ module dk_stats
     .clear_i(clear && (addr_i == AddrRestartCnt)),
     .event_i(exp_evt_i.restart),
     .count_o(restart_count)
+  );
+
+  // diagnostic events leave dk_diag in their counting cycle, flush or not
+  dk_counter #(
+    .Width(CountWidth)
+  ) u_diag_error_count (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(clear && (addr_i == AddrDiagErrCnt)),
+    .event_i(diag_evt_i.error),
+    .count_o(diag_error_count)
   );
 
   // ==========================================================================
@@ -320,6 +335,7 @@ module dk_stats
         AddrExpLimitCnt:  rdata_o = 32'(limit_count);
         AddrGuardFailCnt: rdata_o = 32'(guard_fail_count);
         AddrRestartCnt:   rdata_o = 32'(restart_count);
+        AddrDiagErrCnt:   rdata_o = 32'(diag_error_count);
         default:          ;
       endcase
     end

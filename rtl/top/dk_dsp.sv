@@ -6,6 +6,7 @@
 
 module dk_dsp
   import dk_pkg::*;
+  import dk_diag_pkg::*;
 #(
   parameter bit ApBuild = 1'b0,
   localparam int unsigned Lanes    = lanes_of(ApBuild),
@@ -104,6 +105,12 @@ module dk_dsp
   ckpt_inject_t                                                   ckpt_inject;
   ckpt_evt_t                                                      ckpt_evt;
   ckpt_status_t                                                   ckpt_status;
+
+  // cable diagnostic settings, results and events
+  diag_cfg_t                                                      diag_cfg;
+  diag_result_t  [   NumPairs-1:0]                                diag_result;
+  diag_status_t                                                   diag_status;
+  diag_evt_t                                                      diag_evt;
 
   // ==========================================================================
   // Coefficient bus
@@ -454,13 +461,17 @@ module dk_dsp
     .super_status_i(super_status),
     .ckpt_evt_i    (ckpt_evt),
     .rec_evt_i     (rec_evt),
+    .diag_evt_i    (diag_evt),
     .thp_ready_i   (thp_set_ready),
     .full_retrain_i(full_retrain_o),
     .mse_i         (mse),
     .phase_i       (phase_o),
     .ckpt_status_i (ckpt_status),
     .rec_status_i  (rec_status),
-    .irq_o         (irq_o)
+    .irq_o         (irq_o),
+    .diag_cfg_o    (diag_cfg),
+    .diag_result_i (diag_result),
+    .diag_status_i (diag_status)
   );
 
   // ==========================================================================
@@ -515,19 +526,49 @@ module dk_dsp
   // Checkpoint store and bus arbiter
   // ==========================================================================
 
+  cbus_rd_req_t diag_req;
+  logic         diag_flush;
+  logic         diag_ready;
+  cbus_rd_rsp_t diag_rsp;
+
   dk_ckpt #(
     .ApBuild(ApBuild)
   ) u_ckpt (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .ctrl_i      (ctrl),
+    .apb_req_i   (apb_req),
+    .diag_req_i  (diag_req),
+    .diag_flush_i(diag_flush),
+    .diag_ready_o(diag_ready),
+    .diag_rsp_o  (diag_rsp),
+    .cbus_req_o  (cbus_req),
+    .cbus_rsp_i  (cbus_rsp_any),
+    .cmd_i       (ckpt_cmd),
+    .inject_i    (ckpt_inject),
+    .evt_o       (ckpt_evt),
+    .status_o    (ckpt_status)
+  );
+
+  // ==========================================================================
+  // Cable diagnostics
+  // ==========================================================================
+
+  dk_diag #(
+    .ApBuild(ApBuild)
+  ) u_diag (
     .clk_i     (clk_i),
     .rst_ni    (rst_n),
     .ctrl_i    (ctrl),
-    .apb_req_i (apb_req),
-    .cbus_req_o(cbus_req),
-    .cbus_rsp_i(cbus_rsp_any),
-    .cmd_i     (ckpt_cmd),
-    .inject_i  (ckpt_inject),
-    .evt_o     (ckpt_evt),
-    .status_o  (ckpt_status)
+    .rb_start_i(ckpt_cmd.rb_start),
+    .cfg_i     (diag_cfg),
+    .req_o     (diag_req),
+    .flush_o   (diag_flush),
+    .ready_i   (diag_ready),
+    .rsp_i     (diag_rsp),
+    .result_o  (diag_result),
+    .status_o  (diag_status),
+    .evt_o     (diag_evt)
   );
 
   // ==========================================================================
