@@ -660,8 +660,8 @@ of symbol ``n + 6`` when receive symbol ``n`` reaches the subtraction.
 
 The coefficient bus is internal. It carries one request per clock (valid,
 write, 13-bit word address, 32-bit data) from ``dk_ckpt`` to every coefficient
-holder, granted to the APB window of ``dk_regs``, the rollback or the
-snapshot (section 14.1). The request is driven from a register of ``dk_ckpt``,
+holder, granted to the APB window of ``dk_regs``, the rollback, the snapshot
+or the diagnostic reads of ``dk_diag`` (section 14.1). The request is driven from a register of ``dk_ckpt``,
 and its cycle on the bus is the request cycle of this section. Each holder
 decodes its own range. A write is applied at the end of the cycle after the
 request. A read samples the word in the cycle after the
@@ -1073,7 +1073,8 @@ coefficient bus.
 * Every coefficient holder takes ``cbus_req_t`` from a register of
   ``dk_ckpt`` and answers with ``cbus_rsp_t`` registered two cycles after the
   request. ``dk_ckpt`` arbitrates the bus between the APB window of
-  ``dk_regs``, the rollback and the snapshot (section 14.1). The top level ORs
+  ``dk_regs``, the rollback, the snapshot and the reads of ``dk_diag``
+  (section 14.1). The top level ORs
   the answers of every holder and passes the result to ``dk_regs`` and
   ``dk_ckpt``, and each takes only the answers to its own requests.
 * ``dk_super`` sends ``ckpt_cmd_t`` to ``dk_ckpt`` and receives its
@@ -1691,15 +1692,73 @@ the recovery part of ``dk_super`` and reach ``dk_ckpt`` as commands.
 14.1 Bus arbitration
 --------------------
 
-Three requesters share the coefficient bus with fixed priority: the APB
-window of ``dk_regs`` first, then the rollback, then the snapshot. One request
-is granted per clock, and the granted request is on the bus in the next cycle.
-An APB request that ``dk_regs`` raises in cycle ``g`` is granted in ``g``. A
-rollback or snapshot request that is not granted is held and repeated in the
-next cycle. A cycle is free for the rollback when the APB window raises no
-request in it, and free for the snapshot when neither the APB window nor the
-rollback does. The answer to a granted read reaches its requester three
-cycles after the grant.
+Four requesters share the coefficient bus with fixed priority: the APB
+window of ``dk_regs`` first, then the rollback, then the snapshot, then the
+reads of the cable diagnostics unit ``dk_diag``. One request is granted per
+clock, and the granted request is on the bus in the next cycle. An APB
+request that ``dk_regs`` raises in cycle ``g`` is granted in ``g``. A
+rollback, snapshot or diagnostic request that is not granted is held and
+repeated in the next cycle. A cycle is free for the rollback when the APB
+window raises no request in it, free for the snapshot when neither the APB
+window nor the rollback does, and free for the diagnostic when none of the
+three does. The answer to a granted read is on the ORed answer of the holders
+three cycles after the grant. ``dk_regs`` and the snapshot take it there, and
+each takes only the answers to its own reads.
+
+Because the diagnostic has the lowest priority, the cycles of the APB window
+(section 9.3), the snapshot (section 14.5) and the rollback (section 14.6)
+are the same with or without diagnostic reads.
+
+The diagnostic reads pass through a two-entry request buffer in ``dk_ckpt``.
+The table below lists the ports between ``dk_diag`` and ``dk_ckpt``. Every
+one of them is driven from a register of the unit that sends it.
+
+.. table:: Diagnostic read ports of ``dk_ckpt``
+
+   ================  ===  =================  =====  ==============================================
+   Port              Dir  Type               Reset  Function
+   ================  ===  =================  =====  ==============================================
+   ``diag_req_i``    in   ``cbus_rd_req_t``         Read request: valid and 13-bit word address
+   ``diag_ready_o``  out  1                  0      The buffer can take a request in this cycle
+   ``diag_rsp_o``    out  ``cbus_rd_rsp_t``  0      Answer: valid and 32-bit read data
+   ``diag_flush_i``  in   1                         Drop the buffered reads and their answers
+   ================  ===  =================  =====  ==============================================
+
+A request is taken at the end of a cycle ``c`` in which ``diag_req_i.valid``
+and ``diag_ready_o`` are high and ``diag_flush_i`` is low. ``diag_ready_o``
+is high in ``c`` when the buffer holds fewer than two requests at the start
+of ``c``. It is low in reset and in the first cycle out of reset. A request
+offered while ``diag_ready_o`` is low is not taken, and ``dk_diag`` may keep
+it or change it.
+
+The buffer issues its requests in the order taken. The oldest one is granted
+in the first cycle ``g >= c + 1`` that is free for the diagnostic. It is a
+read on the bus in ``g + 1``, the word is read as it stands in ``g + 2``
+(section 8.1), and ``diag_rsp_o`` carries it with ``diag_rsp_o.valid`` high
+in ``g + 4``. Every granted read gives exactly one answer, in the order of
+the requests. The data is extended as in section 8.1 and is 0 for an unmapped
+address. ``diag_rsp_o.rdata`` has no meaning while ``diag_rsp_o.valid`` is
+low.
+
+With the bus free for the diagnostic, a request in the request register of
+``dk_diag`` in cycle ``c`` is answered in ``c + 5``. A request offered in
+every cycle is then taken in every cycle and answered in every cycle, one
+read per clock. When a higher requester holds the bus the buffer fills, and
+``diag_ready_o`` drops in the cycle after the second request is taken.
+
+The diagnostic port has no write bit and no write data, so every bus cycle
+granted to it is a read. Its reads change no coefficient, bank or event, and
+an answer to a diagnostic read never reaches ``COEF_RDATA`` or a bank.
+
+``dk_diag`` raises ``diag_flush_i`` for one cycle ``f`` when it aborts a scan
+(section 16). The buffer is emptied at the end of ``f``, a request offered in
+``f`` is not taken, and no diagnostic read is granted in ``f``. Reads granted
+before ``f`` still take their bus cycles but give no answer after ``f``:
+``diag_rsp_o.valid`` is low in cycles ``f + 1`` to ``f + 4``, and every later
+answer belongs to a request taken after ``f``. An answer in ``f`` or before
+belongs to a request taken before ``f``. ``diag_ready_o`` is high in
+``f + 1``. A reset empties the buffer and drops the answers in flight in the
+same way.
 
 14.2 Checkpointed words
 -----------------------

@@ -6,6 +6,7 @@ rtl/ckpt/dk_ckpt_dec.sv
 rtl/ckpt/dk_ckpt_fix.sv
 rtl/ckpt/dk_ckpt_addr.sv
 rtl/ckpt/dk_ckpt_arb.sv
+rtl/ckpt/dk_ckpt_diag.sv
 rtl/ckpt/dk_ckpt_snap.sv
 rtl/ckpt/dk_ckpt_rb.sv
 rtl/ckpt/dk_ckpt.sv

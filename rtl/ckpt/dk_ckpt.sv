@@ -19,6 +19,12 @@ module dk_ckpt
   // APB window requester
   input cbus_req_t apb_req_i,
 
+  // diagnostic reads, lowest priority
+  input  cbus_rd_req_t diag_req_i,
+  input  logic         diag_flush_i,
+  output logic         diag_ready_o,
+  output cbus_rd_rsp_t diag_rsp_o,
+
   // coefficient bus to the holders and their ORed answers
   output cbus_req_t cbus_req_o,
   input  cbus_rsp_t cbus_rsp_i,
@@ -36,57 +42,59 @@ module dk_ckpt
   // Signals
   // ==========================================================================
 
-  bank_state_e [        Banks-1:0] bank_q;
-  bank_state_e [        Banks-1:0] bank_d;
-  bank_state_e [        Banks-1:0] bank_cmd;
-  logic                            valid_bank;
-  logic                            snap_bank_q;
-  logic                            snap_bank_d;
-  logic                            rb_bank_q;
-  logic                            rb_bank_d;
-  mode_e                           mode_q;
-  logic                            rb_empty_q;
-  ckpt_evt_t                       evt_d;
-  ckpt_evt_t                       evt_q;
+  bank_state_e  [        Banks-1:0] bank_q;
+  bank_state_e  [        Banks-1:0] bank_d;
+  bank_state_e  [        Banks-1:0] bank_cmd;
+  logic                             valid_bank;
+  logic                             snap_bank_q;
+  logic                             snap_bank_d;
+  logic                             rb_bank_q;
+  logic                             rb_bank_d;
+  mode_e                            mode_q;
+  logic                             rb_empty_q;
+  ckpt_evt_t                        evt_d;
+  ckpt_evt_t                        evt_q;
 
-  ckpt_cmd_t                       cmd;
-  cbus_req_t                       apb_req;
-  logic                            mode_change;
-  logic                            abandon;
-  logic                            rb_stop;
-  logic                            rb_take;
-  logic                            rb_go;
-  logic                            snap_take;
+  ckpt_cmd_t                        cmd;
+  cbus_req_t                        apb_req;
+  logic                             mode_change;
+  logic                             abandon;
+  logic                             rb_stop;
+  logic                             rb_take;
+  logic                             rb_go;
+  logic                             snap_take;
 
-  cbus_req_t                       rb_req;
-  cbus_req_t                       snap_req;
-  logic                            rb_grant;
-  logic                            snap_grant;
+  cbus_req_t                        rb_req;
+  cbus_req_t                        snap_req;
+  logic                             rb_grant;
+  logic                             snap_grant;
+  cbus_rd_req_t                     diag_head;
+  logic                             diag_grant;
 
-  logic        [CbusAddrWidth-1:0] list_addr;
-  logic                            list_last;
-  logic                            rb_step;
-  logic                            snap_step;
+  logic         [CbusAddrWidth-1:0] list_addr;
+  logic                             list_last;
+  logic                             rb_step;
+  logic                             snap_step;
 
-  logic                            snap_busy;
-  logic                            snap_done;
-  logic                            snap_abandoned;
-  logic                            snap_we;
-  logic        [CkptAddrWidth-1:0] snap_addr;
-  logic        [CkptCodeWidth-1:0] snap_wdata;
+  logic                             snap_busy;
+  logic                             snap_done;
+  logic                             snap_abandoned;
+  logic                             snap_we;
+  logic         [CkptAddrWidth-1:0] snap_addr;
+  logic         [CkptCodeWidth-1:0] snap_wdata;
 
-  logic                            rb_busy;
-  logic                            rb_re;
-  logic        [CkptAddrWidth-1:0] rb_addr;
-  logic        [CkptCodeWidth-1:0] rb_rdata;
-  logic                            rb_corrected;
-  logic                            rb_uncorrectable;
-  logic                            rb_done;
+  logic                             rb_busy;
+  logic                             rb_re;
+  logic         [CkptAddrWidth-1:0] rb_addr;
+  logic         [CkptCodeWidth-1:0] rb_rdata;
+  logic                             rb_corrected;
+  logic                             rb_uncorrectable;
+  logic                             rb_done;
 
-  logic        [        Banks-1:0] ram_ce;
-  logic        [        Banks-1:0] ram_we;
-  logic        [CkptAddrWidth-1:0] ram_addr         [Banks];
-  logic        [CkptCodeWidth-1:0] ram_rdata        [Banks];
+  logic         [        Banks-1:0] ram_ce;
+  logic         [        Banks-1:0] ram_we;
+  logic         [CkptAddrWidth-1:0] ram_addr         [Banks];
+  logic         [CkptCodeWidth-1:0] ram_rdata        [Banks];
 
   // ==========================================================================
   // Inputs out of reset
@@ -205,9 +213,23 @@ module dk_ckpt
     .apb_req_i   (apb_req),
     .rb_req_i    (rb_req),
     .snap_req_i  (snap_req),
+    .diag_req_i  (diag_head),
     .rb_grant_o  (rb_grant),
     .snap_grant_o(snap_grant),
+    .diag_grant_o(diag_grant),
     .cbus_req_o  (cbus_req_o)
+  );
+
+  dk_ckpt_diag u_diag (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (diag_req_i),
+    .flush_i   (diag_flush_i),
+    .ready_o   (diag_ready_o),
+    .head_o    (diag_head),
+    .grant_i   (diag_grant),
+    .cbus_rsp_i(cbus_rsp_i),
+    .rsp_o     (diag_rsp_o)
   );
 
   // ==========================================================================
@@ -328,8 +350,11 @@ module dk_ckpt
   `DK_ASSERT(a_ram_write_in_snap, (ram_we != '0) |-> snap_busy, clk_i, rst_ni)
   `DK_ASSERT(a_rb_write_only, rb_grant |-> rb_req.write && !rb_uncorrectable, clk_i, rst_ni)
   `DK_ASSERT(a_snap_read_only, snap_grant |-> !snap_req.write, clk_i, rst_ni)
+  `DK_ASSERT(a_diag_lowest, diag_grant |-> !apb_req.valid && !rb_req.valid && !snap_req.valid,
+             clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_evt_known, evt_d, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_status_known, status_o, clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_req_known, cbus_req_o.valid, clk_i, rst_ni)
+  `DK_ASSERT_KNOWN(a_diag_req_known, diag_req_i.valid, clk_i, rst_ni)
 
 endmodule

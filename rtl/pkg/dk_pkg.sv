@@ -431,6 +431,17 @@ package dk_pkg;
     logic [CbusDataWidth-1:0] rdata;
   } cbus_rsp_t;
 
+  // read-only requester and its in-order answers
+  typedef struct packed {
+    logic                     valid;
+    logic [CbusAddrWidth-1:0] addr;
+  } cbus_rd_req_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [CbusDataWidth-1:0] rdata;
+  } cbus_rd_rsp_t;
+
   // word address map
   localparam logic [CbusAddrWidth-1:0] CbusPairStride = 13'h0400;
   localparam logic [9:0] CbusEchoBase   = 10'h000;

@@ -515,19 +515,34 @@ module dk_dsp
   // Checkpoint store and bus arbiter
   // ==========================================================================
 
+  // diagnostic reads held idle until the diagnostics unit is placed
+  cbus_rd_req_t diag_req;
+  logic         diag_flush;
+  logic         diag_ready;
+  cbus_rd_rsp_t diag_rsp;
+  logic         unused_diag;
+
+  assign diag_req    = '0;
+  assign diag_flush  = 1'b0;
+  assign unused_diag = ^{diag_ready, diag_rsp};
+
   dk_ckpt #(
     .ApBuild(ApBuild)
   ) u_ckpt (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_n),
-    .ctrl_i    (ctrl),
-    .apb_req_i (apb_req),
-    .cbus_req_o(cbus_req),
-    .cbus_rsp_i(cbus_rsp_any),
-    .cmd_i     (ckpt_cmd),
-    .inject_i  (ckpt_inject),
-    .evt_o     (ckpt_evt),
-    .status_o  (ckpt_status)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .ctrl_i      (ctrl),
+    .apb_req_i   (apb_req),
+    .diag_req_i  (diag_req),
+    .diag_flush_i(diag_flush),
+    .diag_ready_o(diag_ready),
+    .diag_rsp_o  (diag_rsp),
+    .cbus_req_o  (cbus_req),
+    .cbus_rsp_i  (cbus_rsp_any),
+    .cmd_i       (ckpt_cmd),
+    .inject_i    (ckpt_inject),
+    .evt_o       (ckpt_evt),
+    .status_o    (ckpt_status)
   );
 
   // ==========================================================================

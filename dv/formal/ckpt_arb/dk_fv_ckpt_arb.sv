@@ -150,8 +150,10 @@ module dk_fv_ckpt_arb
     .apb_req_i   (apb_req_o),
     .rb_req_i    (rb_req_i),
     .snap_req_i  (snap_req_i),
+    .diag_req_i  ('0),
     .rb_grant_o  (rb_grant_o),
     .snap_grant_o(snap_grant_o),
+    .diag_grant_o(),
     .cbus_req_o  (cbus_req_o)
   );
 

@@ -47,5 +47,5 @@ test-ckpt-bench:
 	  -o $(BUILD_DIR)/ckpt_self/tb_ckpt_full
 	$(CXX) -O1 -std=c++17 -DCKPT_SELF_TEST -DCKPT_AP_BUILD=1 -I$(CKPT_DIR) $(CKPT_TB) \
 	  -o $(BUILD_DIR)/ckpt_self/tb_ckpt_ap
-	$(PYTHON) $(CKPT_DIR)/run_ckpt.py --faults 9 \
+	$(PYTHON) $(CKPT_DIR)/run_ckpt.py --faults 12 \
 	  $(BUILD_DIR)/ckpt_self/tb_ckpt_full $(BUILD_DIR)/ckpt_self/tb_ckpt_ap

@@ -132,6 +132,10 @@ void CkptUnit::reset() {
   rb_start_ = 0;
   rb_done_at_ = -1;
   rb_empty_due_ = false;
+  diag_buf_.clear();
+  diag_ready_q_ = false;
+  diag_flight_.clear();
+  diag_rsp_q_ = CbusRdRsp();
 }
 
 CbusRsp CkptUnit::combine(const CkptIn& in) {
@@ -257,6 +261,15 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
       }
     }
   }
+
+  // diagnostic read in a cycle that none of the others takes, never in a flush of the buffer
+  if (!out.req.valid && !diag_buf_.empty() && !in.diag_flush) {
+    out.req.valid = true;
+    out.req.write = false;
+    out.req.addr = diag_buf_.front();
+    out.req.wdata = 0;
+    s.diag_read = true;
+  }
   return s;
 }
 
@@ -264,6 +277,8 @@ CkptOut CkptUnit::outputs(const CkptIn& in) const {
   CkptOut out = evaluate(in).out;
   out.req = in.rst_n ? req_q_ : CbusReq();
   out.evt = in.rst_n ? evt_q_ : 0;
+  out.diag_ready = in.rst_n && diag_ready_q_;
+  out.diag_rsp = in.rst_n ? diag_rsp_q_ : CbusRdRsp();
   return out;
 }
 
@@ -315,6 +330,26 @@ void CkptUnit::clock(const CkptIn& in) {
     rb_start_ = now_;
     rb_done_at_ = -1;
   }
+
+  // diagnostic answer of the read granted three cycles back, then the buffer
+  diag_rsp_q_.valid = false;
+  if (!diag_flight_.empty() && diag_flight_.front() == now_ - 3) {
+    diag_rsp_q_.valid = !in.diag_flush;
+    diag_rsp_q_.rdata = combine(in).rdata;
+    diag_flight_.pop_front();
+  }
+  if (in.diag_flush) {
+    diag_buf_.clear();
+    diag_flight_.clear();
+  } else {
+    const bool push = in.diag.valid && diag_ready_q_;
+    if (s.diag_read) {
+      diag_buf_.pop_front();
+      diag_flight_.push_back(now_);
+    }
+    if (push) diag_buf_.push_back(in.diag.addr & 0x1FFF);
+  }
+  diag_ready_q_ = diag_buf_.size() < 2;
 
   bank_[0] = s.bank[0];
   bank_[1] = s.bank[1];

@@ -59,6 +59,17 @@ struct CbusRsp {
   uint32_t rdata = 0;
 };
 
+// diagnostic read request and answer
+struct CbusRdReq {
+  bool     valid = false;
+  uint16_t addr = 0;
+};
+
+struct CbusRdRsp {
+  bool     valid = false;
+  uint32_t rdata = 0;
+};
+
 struct CkptInject {
   bool en = false;
   bool double_bit = false;
@@ -77,6 +88,8 @@ struct CkptIn {
   CbusRsp    rsp[kCkptHolders];
   uint8_t    cmd = 0;
   CkptInject inject;
+  CbusRdReq  diag;
+  bool       diag_flush = false;
 };
 
 // The bus request and the events leave from registers: req is the grant of
@@ -87,6 +100,8 @@ struct CkptOut {
   int     bank[2] = {kBankEmpty, kBankEmpty};
   bool    snap_busy = false;
   bool    rb_busy = false;
+  bool      diag_ready = false;
+  CbusRdRsp diag_rsp;
 };
 
 // ============================================================================
@@ -114,6 +129,8 @@ class CkptUnit {
   int     rb_issued() const { return rb_next_; }
   bool    snap_completes_now() const;    // this cycle is the completion cycle
   bool    rb_done_now() const { return rb_run_ && rb_done_at_ == now_; }
+  bool    diag_granted(const CkptIn& in) const { return evaluate(in).diag_read; }
+  int     diag_buffered() const { return int(diag_buf_.size()); }
   uint64_t ram(int bank, int word) const { return ram_[bank][word]; }
 
  private:
@@ -137,6 +154,7 @@ class CkptUnit {
     bool    rb_begin = false;
     int     rb_begin_bank = 0;
     bool    rb_empty = false;
+    bool    diag_read = false;
   };
 
   Step evaluate(const CkptIn& in) const;
@@ -164,6 +182,12 @@ class CkptUnit {
   int64_t rb_start_ = 0;
   int64_t rb_done_at_ = -1;
   bool    rb_empty_due_ = false;
+
+  // diagnostic buffer, grant cycles of the reads in flight and the answer register
+  std::deque<uint16_t> diag_buf_;
+  bool                 diag_ready_q_ = false;
+  std::deque<int64_t>  diag_flight_;
+  CbusRdRsp            diag_rsp_q_;
 
   std::vector<uint64_t> ram_[2];
 };

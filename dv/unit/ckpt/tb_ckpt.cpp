@@ -213,14 +213,22 @@ class Holders {
   // sampled reads of the snapshot, by address (low width bits)
   std::map<uint16_t, uint32_t> snap_sample;
 
+  // words sampled for diagnostic reads, in bus order, 0 for an unmapped address
+  std::deque<std::pair<int64_t, uint32_t>> diag_sample;
+
   // end of the cycle: sample, adaptation, landing write, new request
-  void clock(const CbusReq& req, bool from_ckpt, std::mt19937_64& rng, double adapt_rate) {
+  void clock(const CbusReq& req, bool from_ckpt, std::mt19937_64& rng, double adapt_rate, bool from_diag = false,
+             int64_t grant = 0) {
     stage2_ = Sample();
+    if (stage1_.from_diag) {
+      const bool hit = !stage1_.write && is_mapped(stage1_.addr);
+      diag_sample.emplace_back(stage1_.grant, hit ? extend(stage1_.addr, stored(stage1_.addr)) : 0u);
+    }
     if (stage1_.valid && !stage1_.write && is_mapped(stage1_.addr)) {
       stage2_.valid = true;
       stage2_.holder = word(stage1_.addr).holder;
       stage2_.rdata = extend(stage1_.addr, stored(stage1_.addr));
-      if (stage1_.from_ckpt) snap_sample[stage1_.addr] = stored(stage1_.addr);
+      if (stage1_.from_ckpt && !stage1_.from_diag) snap_sample[stage1_.addr] = stored(stage1_.addr);
     }
 
     if (adapt_rate > 0.0) {
@@ -237,6 +245,8 @@ class Holders {
     stage1_.addr = req.addr & 0x1FFF;
     stage1_.wdata = req.wdata;
     stage1_.from_ckpt = from_ckpt;
+    stage1_.from_diag = from_diag && req.valid;
+    stage1_.grant = grant;
   }
 
  private:
@@ -246,6 +256,8 @@ class Holders {
     uint16_t addr = 0;
     uint32_t wdata = 0;
     bool     from_ckpt = false;
+    bool     from_diag = false;
+    int64_t  grant = 0;
   };
   struct Sample {
     bool     valid = false;
@@ -305,6 +317,8 @@ class DesignPort {
     top_->rst_ni = in.rst_n;
     top_->ctrl_i = uint8_t((in.strobe ? 32 : 0) | (in.flush ? 16 : 0) | ((in.rate & 3) << 2) | (in.mode & 3));
     top_->apb_req_i = pack(in.apb);
+    top_->diag_req_i = (uint32_t(in.diag.valid) << 13) | (in.diag.addr & 0x1FFF);
+    top_->diag_flush_i = in.diag_flush;
     CbusRsp any;
     for (const CbusRsp& rsp : in.rsp) {
       any.hit = any.hit || rsp.hit;
@@ -329,6 +343,10 @@ class DesignPort {
     out.bank[0] = (status >> 2) & 3;
     out.snap_busy = (status >> 1) & 1;
     out.rb_busy = status & 1;
+    out.diag_ready = top_->diag_ready_o;
+    const uint64_t rsp = top_->diag_rsp_o;
+    out.diag_rsp.valid = (rsp >> 32) & 1;
+    out.diag_rsp.rdata = uint32_t(rsp);
     return out;
   }
 
@@ -397,6 +415,15 @@ class DesignPort {
           out.bank[1 - promoted_] = kBankEmpty;
         }
         break;
+      case 10:  // every seventh diagnostic answer lost
+        if (out.diag_rsp.valid && ++answers_ % 7 == 0) out.diag_rsp.valid = false;
+        break;
+      case 11:  // diagnostic answer taken from the wrong cycle
+        out.diag_rsp.rdata = rsp_q2_;
+        break;
+      case 12:  // diag_ready_o high with the buffer full
+        out.diag_ready = in.rst_n;
+        break;
       default:
         break;
     }
@@ -404,6 +431,9 @@ class DesignPort {
   }
 
   void edge(const CkptIn& in) {
+    rsp_q2_ = rsp_q_;
+    rsp_q_ = 0;
+    for (const CbusRsp& rsp : in.rsp) rsp_q_ |= rsp.rdata;
     const bool complete = model_.snap_completes_now() && in.rst_n && (in.cmd & kCmdPromote);
     promoted_ = complete ? model_.snap_bank() : -1;
     apb_q_ = in.rst_n && in.apb.valid;
@@ -422,6 +452,9 @@ class DesignPort {
   bool     apb_q_ = false;         // the bus of this cycle carries an APB request
   bool     apb_write_q_ = false;
   bool     both_start_q_ = false;
+  int64_t  answers_ = 0;
+  uint32_t rsp_q_ = 0;      // ORed answers of the cycle before and the one before that
+  uint32_t rsp_q2_ = 0;
 };
 
 #endif
@@ -458,6 +491,19 @@ class Bench {
   bool       inject_noise = false; // new CKPT_INJECT value in every cycle
   bool       reset_noise = std::getenv("CKPT_RESET_NOISE") != nullptr;   // random commands while in reset
   CkptInject inject;
+
+  // diagnostic requester: chance of a request, of a flush, request held until taken
+  double diag_rate = 0.0;
+  double diag_flush_rate = 0.0;
+  bool   diag_hold = true;
+  bool   diag_flush = false;   // one-cycle override
+  int64_t diag_taken = 0;
+  int64_t diag_answers = 0;
+  int64_t diag_dropped = 0;
+  int64_t diag_flushes = 0;
+
+  // every request taken has been granted or flushed, every read answered or flushed
+  bool diag_drained() const { return diag_order_.empty() && diag_expect_.empty() && !diag_bus_q_; }
 
   // one-cycle overrides
   uint8_t cmd = 0;
@@ -583,7 +629,17 @@ class Bench {
 
  private:
   CbusReq make_apb();
+  CbusRdReq make_diag();
+  void check_diag(const CkptIn& in, const CkptOut& dut, bool granted);
   void compare(const CkptOut& exp, const CkptOut& dut);
+
+  // requests taken by the design in order, reads granted and not yet answered, recent flushes
+  CbusRdReq diag_pending_;
+  std::deque<uint16_t> diag_order_;
+  std::deque<std::pair<int64_t, uint32_t>> diag_expect_;
+  std::deque<int64_t> diag_flush_at_;
+  bool diag_bus_q_ = false;
+  uint16_t diag_addr_q_ = 0;
 
   DesignPort  port_;
   std::string name_;
@@ -627,9 +683,12 @@ void Bench::step() {
     inject.index = uniform(0, 40);
   }
   in.inject = inject;
+  in.diag = make_diag();
+  in.diag_flush = rst_n && (diag_flush || (diag_flush_rate > 0.0 && chance(diag_flush_rate)));
 
   const CkptOut dut = port_.drive(in);
   const CkptOut exp = model.outputs(in);
+  const bool diag_granted = rst_n && model.diag_granted(in);
   if (model.now() >= trace_from_ && model.now() <= trace_to_)
     std::printf("  trace %lld: rst_n %d strobe %d flush %d mode %d apb %d/%d %04x cmd %02x | req exp %d/%d %04x "
                 "dut %d/%d %04x | evt exp %02x dut %02x | banks %d%d/%d%d busy %d%d/%d%d\n",
@@ -639,6 +698,7 @@ void Bench::step() {
                 exp.rb_busy, dut.snap_busy, dut.rb_busy);
   compare(exp, dut);
   if (port_.take_error()) fail("assertion in the design");
+  check_diag(in, dut, diag_granted);
 
   // design's outputs as seen by the supervisor
   if (rst_n) {
@@ -652,8 +712,13 @@ void Bench::step() {
   last_dut = dut;
 
   const bool frozen = hold_adapt || (freeze_in_rollback && (model.rb_busy() || (cmd & kCmdRbStart)));
-  holders.clock(dut.req, rst_n && dut.req.valid && !apb_q_, rng, frozen ? 0.0 : adapt_rate);
-  if (!rst_n) holders.clear_pipe();
+  holders.clock(dut.req, rst_n && dut.req.valid && !apb_q_, rng, frozen ? 0.0 : adapt_rate, diag_bus_q_,
+                model.now() - 1);
+  if (!rst_n) {
+    holders.clear_pipe();
+    holders.diag_sample.clear();
+  }
+  diag_bus_q_ = diag_granted;
 
   const bool snap_was = model.snap_busy();
   const bool rb_was = model.rb_busy();
@@ -679,7 +744,98 @@ void Bench::step() {
   cmd = 0;
   force_apb = false;
   no_apb_write = false;
+  diag_flush = false;
   if (++cycles_ > limit_) throw Watchdog();
+}
+
+// Behaves as the request register of dk_diag: a held request stays until it is taken
+CbusRdReq Bench::make_diag() {
+  if (!rst_n) {
+    diag_pending_ = CbusRdReq();
+    return diag_pending_;
+  }
+  if (diag_pending_.valid && diag_hold) return diag_pending_;
+  diag_pending_ = CbusRdReq();
+  if (diag_rate > 0.0 && chance(diag_rate)) {
+    diag_pending_.valid = true;
+    const auto& mapped = holders.mapped();
+    diag_pending_.addr = chance(0.9) ? mapped[size_t(uniform(0, int(mapped.size()) - 1))] : uint16_t(uniform(0, 0x1FFF));
+  }
+  return diag_pending_;
+}
+
+// Diagnostic reads against the rules of the port, independent of the unit model: requests go
+// on the bus in the order taken, each read is answered four cycles after its grant with the
+// word the holders sampled, and only a flush drops a read.
+void Bench::check_diag(const CkptIn& in, const CkptOut& dut, bool granted) {
+  const int64_t now = model.now();
+  if (!rst_n) {
+    diag_order_.clear();
+    diag_expect_.clear();
+    holders.diag_sample.clear();
+    diag_bus_q_ = false;
+    return;
+  }
+
+  // the read granted in the cycle before is on the bus now, as a read of the oldest request
+  if (diag_bus_q_) {
+    if (!dut.req.valid || dut.req.write || dut.req.addr != diag_addr_q_) {
+      char line[160];
+      std::snprintf(line, sizeof(line), "diagnostic read of 0x%04x expected on the bus, seen %d/%d 0x%04x",
+                    diag_addr_q_, dut.req.valid, dut.req.write, dut.req.addr);
+      fail(line);
+    }
+  }
+
+  // answers of this cycle
+  for (const auto& sample : holders.diag_sample) diag_expect_.push_back(sample);
+  holders.diag_sample.clear();
+  auto flushed = [&](int64_t grant) {
+    for (int64_t f : diag_flush_at_)
+      if (f > grant && f <= grant + 3) return true;
+    return false;
+  };
+  while (!diag_expect_.empty() && diag_expect_.front().first + 4 < now) {
+    if (!flushed(diag_expect_.front().first)) fail("diagnostic read granted in cycle "
+                                                    + std::to_string(diag_expect_.front().first) + " not answered");
+    ++diag_dropped;
+    diag_expect_.pop_front();
+  }
+  if (dut.diag_rsp.valid) {
+    ++diag_answers;
+    if (diag_expect_.empty() || diag_expect_.front().first + 4 != now) {
+      fail("diagnostic answer without a read granted four cycles before");
+    } else {
+      if (dut.diag_rsp.rdata != diag_expect_.front().second) {
+        char line[160];
+        std::snprintf(line, sizeof(line), "diagnostic answer expected 0x%08x seen 0x%08x",
+                      diag_expect_.front().second, dut.diag_rsp.rdata);
+        fail(line);
+      }
+      diag_expect_.pop_front();
+    }
+  }
+
+  // reads granted in this cycle are on the bus in the next; the buffer is in request order
+  if (granted) {
+    if (diag_order_.empty()) {
+      fail("diagnostic read granted with no request taken");
+    } else {
+      diag_addr_q_ = diag_order_.front();
+      diag_order_.pop_front();
+    }
+  }
+  if (in.diag_flush) {
+    ++diag_flushes;
+    diag_order_.clear();
+    diag_flush_at_.push_back(now);
+    if (diag_flush_at_.size() > 8) diag_flush_at_.pop_front();
+  } else if (in.diag.valid && dut.diag_ready) {
+    ++diag_taken;
+    diag_order_.push_back(in.diag.addr & 0x1FFF);
+    diag_pending_.valid = false;
+  }
+  if (diag_order_.size() > 2) fail("more than two diagnostic requests buffered");
 }
 
 void Bench::compare(const CkptOut& exp, const CkptOut& dut) {
@@ -702,6 +858,9 @@ void Bench::compare(const CkptOut& exp, const CkptOut& dut) {
   check("status_o.bank[1]", exp.bank[1], dut.bank[1]);
   check("status_o.snap_busy", exp.snap_busy, dut.snap_busy);
   check("status_o.rb_busy", exp.rb_busy, dut.rb_busy);
+  check("diag_ready_o", exp.diag_ready, dut.diag_ready);
+  check("diag_rsp_o.valid", exp.diag_rsp.valid, dut.diag_rsp.valid);
+  if (exp.diag_rsp.valid && dut.diag_rsp.valid) check("diag_rsp_o.rdata", exp.diag_rsp.rdata, dut.diag_rsp.rdata);
 }
 
 // ============================================================================
@@ -1703,6 +1862,139 @@ void case_random_mix(Bench& b) {
 }
 
 // ============================================================================
+// Diagnostic reads
+// ============================================================================
+
+void diag_drain(Bench& b, const char* what) {
+  b.diag_rate = 0.0;
+  b.diag_flush_rate = 0.0;
+  b.run(12);
+  b.expect(b.diag_drained(), std::string(what) + ": diagnostic requests left without a read or an answer");
+}
+
+// One read per clock on a free bus, then beside APB reads and writes
+void case_diag_stream(Bench& b) {
+  for (int rate : rates()) {
+    start(b, rate);
+    b.apb = Apb::kNone;
+    b.diag_rate = 1.0;
+    b.run(6);
+    const int64_t answers = b.diag_answers;
+    const int cycles = 2000;
+    int64_t ready_low = 0;
+    for (int i = 0; i < cycles; ++i) {
+      b.step();
+      if (!b.last_dut.diag_ready) ++ready_low;
+      if (!b.last_dut.req.valid || b.last_dut.req.write) b.fail("free bus cycle without a diagnostic read");
+    }
+    b.expect(b.diag_answers - answers == cycles, "answers on a free bus " + std::to_string(b.diag_answers - answers));
+    b.expect(ready_low == 0, "diag_ready_o low on a free bus");
+
+    b.apb = Apb::kMixed;
+    b.apb_rate = 0.5;
+    b.run(3000);
+    b.apb = Apb::kNone;
+    diag_drain(b, "stream");
+  }
+  b.expect(b.diag_answers > 0 && b.diag_taken > b.diag_answers - 1, "diagnostic counts");
+}
+
+// Snapshot and rollback with diagnostic reads and APB reads beside them
+void case_diag_snap_rb(Bench& b) {
+  start(b, rates().front());
+  for (int round = 0; round < 2; ++round) {
+    b.apb = Apb::kReads;
+    b.apb_rate = 0.4;
+    b.diag_rate = round ? 1.0 : 0.6;
+    b.diag_hold = round == 0;
+    b.expect(b.snapshot(), "snapshot did not complete");
+    b.issue(kCmdPromote);
+    b.run(b.uniform(0, 40));
+    b.apb = Apb::kNone;
+    b.run(4);
+    const auto before = b.scramble();
+    b.apb = Apb::kReads;
+    const int64_t done = b.events(kEvtRbDone);
+    b.rollback();
+    b.expect(b.events(kEvtRbDone) == done + 1, "rb_done count");
+    b.expect(b.rb_writes == kWords, "rollback writes " + std::to_string(b.rb_writes));
+    b.apb = Apb::kNone;
+    diag_drain(b, "snapshot and rollback");
+    b.check_holders(kWords, before, "rollback");
+  }
+  b.expect(b.diag_answers > 0, "no diagnostic answer");
+}
+
+// Flushes of the buffer at random points, with a snapshot and APB traffic running
+void case_diag_flush(Bench& b) {
+  start(b, rates().back());
+  b.apb = Apb::kReads;
+  b.apb_rate = 0.3;
+  for (int round = 0; round < 6; ++round) {
+    b.diag_rate = round % 2 ? 1.0 : 0.7;
+    b.diag_hold = round % 3 != 2;
+    b.diag_flush_rate = 0.03;
+    if (round >= 3) b.issue(kCmdSnapStart);
+    b.run(3000);
+    // back-to-back flushes and a flush right after the buffer fills
+    b.diag_flush_rate = 0.0;
+    b.diag_flush = true;
+    b.step();
+    b.diag_flush = true;
+    b.step();
+    b.run(b.uniform(1, 6));
+    b.diag_flush = true;
+    b.step();
+    diag_drain(b, "flush");
+    b.until([&] { return !b.model.snap_busy(); });
+  }
+  b.expect(b.diag_flushes > 100 && b.diag_dropped > 0, "flushes " + std::to_string(b.diag_flushes) + " dropped "
+                                                           + std::to_string(b.diag_dropped));
+}
+
+// Commands, flushes, mode changes and resets with diagnostic reads throughout
+void case_diag_random_mix(Bench& b) {
+  start(b, rates().front());
+  b.diag_rate = 0.8;
+  b.diag_flush_rate = 0.005;
+  for (int n = 0; n < 300; ++n) {
+    b.apb = b.chance(0.5) ? Apb::kReads : Apb::kNone;
+    b.apb_rate = 0.3;
+    b.diag_hold = b.chance(0.7);
+    const int op = b.uniform(0, 99);
+    if (op < 25) {
+      b.run(b.uniform(50, 800));
+    } else if (op < 45) {
+      b.issue(kCmdSnapStart);
+    } else if (op < 55) {
+      b.issue(kCmdPromote);
+    } else if (op < 70) {
+      b.issue(kCmdRbStart);
+    } else if (op < 75) {
+      b.issue(kCmdAbandon);
+    } else if (op < 80) {
+      if (b.model.rb_busy()) b.issue(kCmdRbStop);
+    } else if (op < 85) {
+      b.set_mode(b.uniform(1, 3));
+    } else if (op < 90) {
+      if (!b.model.rb_busy()) b.set_rate(rates()[size_t(b.uniform(0, int(rates().size()) - 1))]);
+    } else if (op < 93) {
+      b.reset(b.uniform(1, 3));
+    } else {
+      b.run(b.uniform(1, 20));
+    }
+    if (b.model.rb_busy() && b.chance(0.5)) b.until([&] { return !b.model.rb_busy(); });
+    b.run(1);
+    if (b.errors > 20) return;
+  }
+  b.until([&] { return !b.model.rb_busy() && !b.model.snap_busy(); });
+  diag_drain(b, "random mix");
+  std::printf("  [diag_random_mix] diagnostic taken %lld answered %lld dropped %lld flushes %lld\n",
+              (long long)b.diag_taken, (long long)b.diag_answers, (long long)b.diag_dropped,
+              (long long)b.diag_flushes);
+}
+
+// ============================================================================
 // Runner
 // ============================================================================
 
@@ -1729,6 +2021,10 @@ const Case kCases[] = {
     {"rb_done_boundary", case_rb_done_boundary},
     {"coincide", case_coincide},
     {"random_mix", case_random_mix},
+    {"diag_stream", case_diag_stream},
+    {"diag_snap_rb", case_diag_snap_rb},
+    {"diag_flush", case_diag_flush},
+    {"diag_random_mix", case_diag_random_mix},
 };
 
 uint64_t seed_of(const std::string& name, uint64_t base) {
