@@ -2336,8 +2336,9 @@ table below gives the control and status registers.
    ======  ==============  ======  ===========================================
 
 ``PAIR`` shows the lowest selected pair whose scan has not finished while
-``BUSY`` is set, and 0 otherwise. ``ABORTED`` is set when a scan ends by an
-abort and cleared when a scan is started.
+``BUSY`` is set, and 0 otherwise. ``ABORTED`` is set when a scan ends with
+at least one pair written aborted (section 16.6) and cleared when a scan is
+started.
 
 The results of pair ``p`` are read-only registers at ``0x200 + 0x20*p``,
 listed in the table below. Offsets 0x14 to 0x1C of each block are unmapped.
@@ -2487,8 +2488,8 @@ An abort cycle ends a running scan in ``c``, unless ``c`` is the result cycle
 of the last selected pair, which then finishes normally. Every selected pair
 whose result cycle is not ``c`` or earlier is written with class aborted and
 every other field 0 at the end of ``c``. A pair whose result cycle is ``c``
-gets its normal result. ``ABORTED`` is set at the end of ``c``, ``BUSY`` is
-clear from ``c + 1``, and ``diag_done`` is reported in ``c + 1``, so the host
+gets its normal result. ``ABORTED`` is set at the end of ``c`` when a pair is
+written aborted, ``BUSY`` is clear from ``c + 1``, and ``diag_done`` is reported in ``c + 1``, so the host
 is never left waiting. In ``c + 1`` ``dk_diag`` raises its flush to
 ``dk_ckpt``, which drops every diagnostic read that it holds or has in flight
 (section 14.1). An answer that still reaches ``dk_diag`` in ``c + 1`` is
