@@ -2228,10 +2228,10 @@ the last echo tap of the build.
    =====  ======  ===========  ==================  ==========  ===========
    Build  Rate    Metres/tap   First scanned tap   Last tap    Reach
    =====  ======  ===========  ==================  ==========  ===========
-   full   10G     0.127        22 (1.8 m)          255         31.5 m
-   full   5G      0.255        15 (1.8 m)          255         62.9 m
+   full   10G     0.127        23 (1.9 m)          255         31.5 m
+   full   5G      0.255        16 (2.0 m)          255         62.9 m
    full   2.5G    0.510        13 (2.5 m)          255         125.9 m
-   ap     5G      0.255        15 (1.8 m)          127         30.3 m
+   ap     5G      0.255        16 (2.0 m)          127         30.3 m
    ap     2.5G    0.510        13 (2.5 m)          127         60.6 m
    =====  ======  ===========  ==================  ==========  ===========
 
@@ -2376,17 +2376,17 @@ The reset values of ``DIAG_WINDOW`` and ``DIAG_SCALE`` are given in the table
 below. The hybrid window covers a phase movement of the echo of about six taps
 at 10G and fewer at the slower rates, where a close fault would otherwise
 fall into it. The skip passes the ringing of the hybrid, which lasts a fixed
-time.
+time, and the connector reflections within about 1.8 m of the port.
 
 .. table:: Reset values of the window and scale
 
    =====  ====  ===========  ==========  =====================================
    Build  Rate  DIAG_WINDOW  DIAG_SCALE  Meaning
    =====  ====  ===========  ==========  =====================================
-   both   10G   0x000E0E02   0x00050CBE  window 2 to 14, skip 14, 12.74 cm, shift 5
-   full   5G    0x00070D03   0x0005197B  window 3 to 13, skip 7, 25.48 cm, shift 5
+   both   10G   0x000F0E02   0x00050CBE  window 2 to 14, skip 15, 12.74 cm, shift 5
+   full   5G    0x00080D03   0x0005197B  window 3 to 13, skip 8, 25.48 cm, shift 5
    full   2.5G  0x00050B05   0x000532F7  window 5 to 11, skip 5, 50.96 cm, shift 5
-   ap     5G    0x00070D03   0x0004197B  window 3 to 13, skip 7, 25.48 cm, shift 4
+   ap     5G    0x00080D03   0x0004197B  window 3 to 13, skip 8, 25.48 cm, shift 4
    ap     2.5G  0x00050B05   0x000432F7  window 5 to 11, skip 5, 50.96 cm, shift 4
    =====  ====  ===========  ==========  =====================================
 
@@ -2394,23 +2394,27 @@ time.
 reflection at zero distance fall on the same tap with the front-end filters
 of the channel models. The reset thresholds are given in the table below as
 ``MISMATCH / FAULT`` per segment. The register word is
-``FAULT * 65536 + MISMATCH``. The 10G set is the same in both builds. The
-mismatch thresholds lie near 0.07 of the peak of a full reflection at the far
-end of the segment, and the fault thresholds near 0.35 of it.
+``FAULT * 65536 + MISMATCH``. The 10G set is the same in both builds. They
+were sized on the ideal echo taps of the project's channel models, with the
+hybrid peak at tap 8. Each mismatch threshold is the geometric mean of the
+largest scanned tap of the terminated 30, 55 and 100 m channels in the segment
+and the smallest peak of a 1 m section of 120 or 80 ohm placed in it, and at
+least 0.6 of that peak. Each fault threshold is the geometric mean of the
+largest section peak and the smallest open or short peak in the segment.
 
 .. table:: Reset thresholds, MISMATCH / FAULT
 
    =======  ============  ============  ============  ============  ============
    Segment  10G           5G full       2.5G full     5G ap         2.5G ap
    =======  ============  ============  ============  ============  ============
-   0        3097 / 15487  2609 / 13043  2079 / 10395  2785 / 13925  2344 / 11718
-   1        2725 / 13626  2083 / 10414  1414 / 7070   2609 / 13043  2079 / 10395
-   2        2257 / 11283  1520 / 7599   842 / 4210    2362 / 11812  1750 / 8748
-   3        1784 / 8920   1038 / 5189   587 / 2933    2083 / 10414  1414 / 7070
-   4        1359 / 6793   754 / 3770    441 / 2203    1796 / 8981   1106 / 5531
-   5        1003 / 5014   643 / 3217    298 / 1489    1520 / 7599   842 / 4210
-   6        873 / 4365    512 / 2561    230 / 1148    1265 / 6326   642 / 3212
-   7        803 / 4016    416 / 2081    183 / 917     1148 / 5739   617 / 3085
+   0        2299 / 15000  2282 / 12934  1929 / 11163  2173 / 13365  2048 / 11852
+   1        2341 / 13815  1886 / 11070  1026 / 8126   2282 / 12816  1893 / 10511
+   2        1859 / 11778  1073 / 8436   569 / 5158    2009 / 11789  1096 / 9039
+   3        1498 / 9522   672 / 5947    351 / 3328    1546 / 10525  946 / 7444
+   4        867 / 7384    490 / 4193    181 / 2365    1163 / 9170   748 / 5912
+   5        741 / 5533    419 / 3327    157 / 1716    1073 / 7829   569 / 4558
+   6        558 / 4439    334 / 2744    114 / 1249    819 / 6567    423 / 3478
+   7        518 / 4010    277 / 2229    85 / 905      762 / 5775    391 / 2955
    =======  ============  ============  ============  ============  ============
 
 16.4 Scan sequence and cycles
