@@ -348,3 +348,24 @@ weaknesses found by probes and by reasoning.
      - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
        cycle model of the unit's ports (shadow set, load stream, events), which
        duplicates part of the block model.
+   * - Diagnostic threshold sizing
+     - The reset thresholds of the cable diagnostics (Interface Specification,
+       section 16.3) were sized on ideal echo taps of the channel models, not
+       on trained taps, so the noise of the trained taps is not in the
+       margins. The thresholds are absolute values before the AGC, while the
+       channel models scale the analog gain per case (0.90 to 1.34 at 10G,
+       0.80 to 1.16 at 5G, 0.72 to 0.96 at 2.5G). Sized with the terminated
+       channels at their own gain and the 1 m sections at the 30 m gain, the
+       mismatch thresholds clear the largest terminated tap and fall below
+       the smallest section peak by at least 1.19 times in every segment, and
+       the fault thresholds sit 2.0 to 2.6 times from both the sections and
+       the opens and shorts. The echo of
+       the channel models ends at 300 ns, so beyond it the mismatch threshold
+       rests on the 0.6 rule alone.
+   * - Diagnostic origin near a fault
+     - The origin is the largest tap of the hybrid window. An open or short
+       whose reflection falls inside the window and exceeds the hybrid's own
+       peak is taken as the origin, and the pair then reports a later
+       reflection or none. With the reset windows this needs a fault within
+       about 0.8 m at 10G, 1.3 m at 5G and 1.5 m at 2.5G of the hybrid peak,
+       all nearer than the first scanned tap. Not tested.
