@@ -284,11 +284,20 @@ module dk_diag
   // The request register is loaded one cycle ahead, so req_o leaves from a
   // register. A read is presented only while fewer than DiagMaxOutstanding
   // reads are unanswered.
-  logic [CountWidth-1:0] count_d;
-  logic                  head_start;
+  logic [  CountWidth-1:0] count_d;
+  logic                    head_start;
+  logic [DiagHybWidth-1:0] head_first;
+  logic [DiagHybWidth-1:0] head_last;
+  logic [             1:0] head_pair;
+  logic [DiagHybWidth-1:0] head_window;
 
+  // a pair begins with its GA read, from the new settings on a start
   assign head_start = (take && !abort && cfg_i.pairs != '0) ||
                       (busy_q && !abort && result_write && left_after != '0);
+  assign head_first = take ? cfg_i.rate[rate_sel].hyb_first : set_q.hyb_first;
+  assign head_window = take ? cfg_i.rate[rate_sel].hyb_last : set_q.hyb_last;
+  assign head_last = (head_window > head_first) ? head_window : head_first;
+  assign head_pair = take ? lowest(cfg_i.pairs) : lowest(left_after);
 
   always_comb begin
     count_d = count_q;
@@ -315,15 +324,11 @@ module dk_diag
         req_valid_q <= 1'b0;
         req_more_q  <= 1'b0;
       end else if (head_start) begin
-        req_ga_q <= 1'b1;
-        req_tap_q <= DiagIndexWidth'(take ? cfg_i.rate[rate_sel].hyb_first : set_q.hyb_first);
-        req_end_q <= DiagIndexWidth'(take ? hyb_end(
-          cfg_i.rate[rate_sel].hyb_first, cfg_i.rate[rate_sel].hyb_last
-        ) : hyb_end(
-          set_q.hyb_first, set_q.hyb_last
-        ));
-        req_addr_q <= tap_addr(take ? lowest(cfg_i.pairs) : lowest(left_after), GaOffset);
-        req_more_q <= 1'b1;
+        req_ga_q    <= 1'b1;
+        req_tap_q   <= DiagIndexWidth'(head_first);
+        req_end_q   <= DiagIndexWidth'(head_last);
+        req_addr_q  <= tap_addr(head_pair, GaOffset);
+        req_more_q  <= 1'b1;
         req_valid_q <= 1'b1;
       end else if (state_q == StOrigin && origin_go && !no_scan) begin
         req_ga_q    <= 1'b0;
@@ -349,11 +354,6 @@ module dk_diag
       end
     end
   end
-
-  function automatic logic [DiagHybWidth-1:0] hyb_end(input logic [DiagHybWidth-1:0] first,
-                                                      input logic [DiagHybWidth-1:0] last);
-    return (last > first) ? last : first;
-  endfunction
 
   assign req_o.valid = req_valid_q;
   assign req_o.addr  = req_addr_q;
@@ -392,7 +392,7 @@ module dk_diag
     end else begin
       if (head_start) begin
         rsp_ga_q  <= 1'b1;
-        rsp_tap_q <= DiagIndexWidth'(take ? cfg_i.rate[rate_sel].hyb_first : set_q.hyb_first);
+        rsp_tap_q <= DiagIndexWidth'(head_first);
       end else if (state_q == StOrigin && origin_go) begin
         rsp_tap_q <= first_tap;
       end else if (head_answer && rsp_ga_q) begin
@@ -457,6 +457,10 @@ module dk_diag
   // Hybrid peak
   // ==========================================================================
 
+  logic [DiagHybWidth-1:0] window_last;
+
+  assign window_last = (set_q.hyb_last > set_q.hyb_first) ? set_q.hyb_last : set_q.hyb_first;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_valid_q <= 1'b0;
@@ -471,7 +475,7 @@ module dk_diag
       best_mag_q  <= '0;
     end else begin
       win_valid_q <= head_answer && !rsp_ga_q && !stop;
-      win_last_q  <= rsp_tap_q == DiagIndexWidth'(hyb_end(set_q.hyb_first, set_q.hyb_last));
+      win_last_q  <= rsp_tap_q == DiagIndexWidth'(window_last);
       win_tap_q   <= DiagHybWidth'(rsp_tap_q);
       win_val_q   <= rsp_val;
       win_mag_q   <= rsp_mag;
