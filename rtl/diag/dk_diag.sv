@@ -244,6 +244,7 @@ module dk_diag
         polarity_q <= cfg_i.polarity;
         if (abort || cfg_i.pairs == '0) begin
           state_q    <= StIdle;
+          pair_q     <= '0;
           evt_q.done <= 1'b1;
           aborted_q  <= abort && (cfg_i.pairs != '0);
           left_q     <= '0;
@@ -256,12 +257,14 @@ module dk_diag
         busy_q     <= 1'b0;
         aborted_q  <= 1'b1;
         left_q     <= '0;
+        pair_q     <= '0;
         evt_q.done <= 1'b1;
       end else if (result_write) begin
         left_q <= left_after;
         if (left_after == '0) begin
           state_q    <= StIdle;
           busy_q     <= 1'b0;
+          pair_q     <= '0;
           evt_q.done <= 1'b1;
         end else begin
           state_q <= StHead;
@@ -703,7 +706,7 @@ module dk_diag
 
   assign result_o         = result_q;
   assign status_o.busy    = busy_q;
-  assign status_o.pair    = busy_q ? pair_q : '0;
+  assign status_o.pair    = pair_q;
   assign status_o.aborted = aborted_q;
   assign evt_o            = evt_q;
 
@@ -720,6 +723,7 @@ module dk_diag
   `DK_ASSERT(a_no_read_in_flush, flush_o |-> !req_o.valid, clk_i, rst_ni)
   `DK_ASSERT(a_idle_quiet, !busy_q |-> !req_o.valid, clk_i, rst_ni)
   `DK_ASSERT(a_pair_selected, busy_q |-> left_q[pair_q], clk_i, rst_ni)
+  `DK_ASSERT(a_pair_idle, !busy_q |-> (pair_q == 2'd0), clk_i, rst_ni)
   `DK_ASSERT(a_echo_range,
              req_o.valid |-> (req_o.addr[9:0] < 10'(EchoTaps) || req_o.addr[9:0] == GaOffset),
              clk_i, rst_ni)
