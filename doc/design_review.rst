@@ -245,7 +245,7 @@ design found C7 and C8.
    * - C6
      - minor
      - A self-test script planted faults in a model copy outside CI.
-     - Removed. The mutant table does that job for the design. The ``dk_ckpt`` testbench's own self-test, which plants nine faults in its model standing in for the design, runs in ``make test`` (``test-ckpt-bench``).
+     - Removed. The mutant table does that job for the design. The ``dk_ckpt`` testbench's own self-test, which plants twelve faults in its model standing in for the design, runs in ``make test`` (``test-ckpt-bench``).
      - ``make test``
    * - C7
      - moderate

@@ -28,7 +28,16 @@ has a unit testbench (``make test-ckpt``) with its own cycle model written from
 the Interface Specification, section 14. It models every coefficient holder of
 the build, with reads answered two cycles after the request, writes landing one
 cycle later and random adaptation updates in between, and compares the bus,
-the events and the status with the model every cycle. The recovery part of
+the events and the status with the model every cycle. Its diagnostic cases
+(``diag_stream``, ``diag_snap_rb``, ``diag_flush``, ``diag_random_mix``)
+offer diagnostic reads beside APB traffic, snapshots, rollbacks, commands,
+mode and rate changes, resets and flushes of the diagnostic buffer. They check
+against the model that the other requesters' bus cycles are unchanged, and
+independently of it that the reads reach the bus in request order as reads,
+that each answer is the word its holder sampled four cycles after the grant,
+that only a flush drops a read, and that a free bus gives one read per clock.
+Its self-test (``make test-ckpt-bench``) lets the model stand in for the
+design and requires each of 12 planted faults to be caught. The recovery part of
 ``dk_super`` (``dk_recov``) has a unit testbench (``make test-super``) with its
 own cycle model of the Interface Specification, section 15, a behavioural
 stand-in for ``dk_ckpt`` and scripted MSE, flag, saturation, timing-loss and
@@ -520,25 +529,36 @@ lists the time of each task.
        covers every data word and every error pair.
      - 5 s
    * - ``ckpt_arb``
-     - ``dk_ckpt_arb`` and ``dk_coef_window`` of the full build, 22 modeled
-       holders and the OR of their answers, full widths
+     - ``dk_ckpt_arb``, ``dk_ckpt_diag`` and ``dk_coef_window`` of the full
+       build, 22 modeled holders and the OR of their answers, full widths
      - The bus carries, one cycle after the grant, exactly the first valid
-       request in the order APB window, rollback, snapshot, or nothing, and
-       the grants match, so at most one requester owns a cycle and no window
-       request is lost. A read that the window raises in cycle ``g`` finds
-       the word of its own address, as it stands in ``g + 2``, on the ORed
-       answer in ``g + 3``. ``COEF_RDATA`` takes that word at the end of
-       ``g + 3`` and holds its value in every other cycle, so the window takes
-       each answer once and never the answer to a rollback or snapshot
-       request. Each holder answers two cycles after the bus request and
-       drives 0 without a hit. The word read is its address XOR a key that is
-       free in every cycle, so a word taken from another request or cycle
-       differs. The APB side of the window and the rollback and snapshot
-       requests are free in every cycle, which includes every pattern that
-       ``dk_regs``, the rollback and the snapshot can raise.
+       request in the order APB window, rollback, snapshot, diagnostic, or
+       nothing, and the grants match, so at most one requester owns a cycle
+       and no window request is lost. A read that the window raises in cycle
+       ``g`` finds the word of its own address, as it stands in ``g + 2``, on
+       the ORed answer in ``g + 3``. ``COEF_RDATA`` takes that word at the
+       end of ``g + 3`` and holds its value in every other cycle, so the
+       window takes each answer once and never the answer to a rollback,
+       snapshot or diagnostic request. The harness keeps the diagnostic
+       requests taken in a ring of two. The diagnostic is granted exactly in
+       the cycles that no other requester takes and no flush falls in while
+       the ring holds a request, and the bus then carries the oldest one as a
+       read, so none is lost, repeated or reordered. A bus cycle granted to
+       the diagnostic never has its write bit set. ``diag_ready_o`` is high
+       exactly when the ring holds fewer than two requests, from the second
+       cycle out of reset. A diagnostic read granted in ``g`` is answered
+       once on ``diag_rsp_o`` in ``g + 4`` with the word of its address as it
+       stands in ``g + 2``, unless a flush falls in ``g + 1`` to ``g + 3``,
+       and ``diag_rsp_o`` carries no other answer. Each holder answers two
+       cycles after the bus request and drives 0 without a hit. The word read
+       is its address XOR a key that is free in every cycle, so a word taken
+       from another request or cycle differs. The APB side of the window, the
+       rollback and snapshot requests and the diagnostic request and flush
+       are free in every cycle, which includes every pattern that
+       ``dk_regs``, the rollback, the snapshot and ``dk_diag`` can raise.
      - ABC PDR
      - Unbounded
-     - 9 s
+     - 43 s (two jobs side by side on a shared machine)
    * - ``export``
      - ``dk_export``, 4 pairs of 48 taps (192 words)
      - Under any ``ex_ready``, strobe, mode and reset pattern: ``ex_valid_o``
@@ -613,9 +633,13 @@ The table below lists the testbenches of the proofs. Each runs with seed 1
      - Window reads answered and window writes, window answers in the cycle
        before or after the answer to a rollback or snapshot read, bus
        requests without a hit, rollback and snapshot grants, and rollback and
-       snapshot requests held behind a higher one. The window sees random
-       accesses to its registers with the handshake of ``dk_regs``, and the
-       block is reset every 4,000 cycles.
+       snapshot requests held behind a higher one. Diagnostic grants,
+       diagnostic requests held behind a higher one, answers, answers dropped
+       by a flush, a full buffer and a run of at least three diagnostic
+       grants in a row. The window sees random accesses to its registers with
+       the handshake of ``dk_regs``, the diagnostic offers a request in 70 %
+       of the cycles and flushes in 2 %, and the block is reset every 4,000
+       cycles.
    * - ``export``
      - 40,000
      - Completed exports, aborted exports, starts dropped at ``t0``, held
@@ -726,6 +750,23 @@ instance reaches it.
        request the coefficient bus in one cycle. A rollback and a snapshot
        never request together, because ``dk_ckpt`` never runs both (its
        assertion ``a_snap_rb_exclusive``), so that pair has no cover point.
+   * - ``c_arb_apb_diag``, ``c_arb_rb_diag``, ``c_arb_snap_diag``
+     - A buffered diagnostic read waits in a cycle in which the APB window,
+       the rollback or the snapshot requests the bus.
+   * - ``c_ckpt_diag_full``, ``c_ckpt_diag_drop``
+     - The diagnostic request buffer of ``dk_ckpt`` holds two requests, and a
+       diagnostic flush meets a read in flight.
+   * - ``c_diag_no_reflection`` to ``c_diag_aborted``
+     - A pair's result shows each class written by a scan: no reflection,
+       open, short, high impedance, low impedance and aborted. Class none is
+       the reset value, so it has no cover point.
+   * - ``c_diag_cut``, ``c_diag_tail``
+     - A pair's result has the ``CUT`` flag, or the ``TAIL`` flag, set.
+   * - ``c_diag_abort_flush``, ``c_diag_abort_mode``, ``c_diag_abort_rb``
+     - A flush, a change of the current mode or a ``rb_start`` command falls
+       in a cycle in which ``DIAG_STATUS.BUSY`` is set.
+   * - ``c_diag_start_busy``
+     - A start while a scan runs raises the error event.
    * - ``c_echo_bus_update``, ``c_next_bus_update``
      - A bus write lands in the block of echo or NEXT taps that an update
        writes in the same cycle.

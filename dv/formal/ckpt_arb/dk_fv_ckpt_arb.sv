@@ -26,11 +26,16 @@ module dk_fv_ckpt_arb
   output logic        error_o,
   output logic [31:0] coef_rdata_o,
 
-  // rollback and snapshot requesters
-  input  cbus_req_t rb_req_i,
-  input  cbus_req_t snap_req_i,
-  output logic      rb_grant_o,
-  output logic      snap_grant_o,
+  // rollback, snapshot and diagnostic requesters
+  input  cbus_req_t    rb_req_i,
+  input  cbus_req_t    snap_req_i,
+  output logic         rb_grant_o,
+  output logic         snap_grant_o,
+  input  cbus_rd_req_t diag_req_i,
+  input  logic         diag_flush_i,
+  output logic         diag_ready_o,
+  output logic         diag_grant_o,
+  output cbus_rd_rsp_t diag_rsp_o,
 
   // bus, the word the holders sample and their ORed answer
   input  logic      [CbusDataWidth-1:0] key_i,
@@ -117,8 +122,10 @@ module dk_fv_ckpt_arb
   end
 
   // ==========================================================================
-  // Window and arbiter
+  // Window, arbiter and diagnostic buffer
   // ==========================================================================
+
+  cbus_rd_req_t diag_head;
 
   dk_coef_window u_window (
     .clk_i       (clk_i),
@@ -150,12 +157,92 @@ module dk_fv_ckpt_arb
     .apb_req_i   (apb_req_o),
     .rb_req_i    (rb_req_i),
     .snap_req_i  (snap_req_i),
-    .diag_req_i  ('0),
+    .diag_req_i  (diag_head),
     .rb_grant_o  (rb_grant_o),
     .snap_grant_o(snap_grant_o),
-    .diag_grant_o(),
+    .diag_grant_o(diag_grant_o),
     .cbus_req_o  (cbus_req_o)
   );
+
+  dk_ckpt_diag u_diag (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .req_i     (diag_req_i),
+    .flush_i   (diag_flush_i),
+    .ready_o   (diag_ready_o),
+    .head_o    (diag_head),
+    .grant_i   (diag_grant_o),
+    .cbus_rsp_i(cbus_rsp_o),
+    .rsp_o     (diag_rsp_o)
+  );
+
+  // ==========================================================================
+  // Expected diagnostic reads and answers
+  // ==========================================================================
+
+  // The requests taken wait in a ring of two in the order taken, and the
+  // oldest is owed the first cycle free of the other three requesters. A read
+  // granted in g is owed one answer in g + 4, the word of its address as it
+  // stands in g + 2, unless a flush falls in g + 1 to g + 3. The diagnostic's
+  // own grant is checked against the write bit of the bus in the next cycle.
+  logic                                        diag_take;
+  logic                                        diag_first;
+  logic [              1:0]                    wait_count_q;
+  logic [              1:0][CbusAddrWidth-1:0] wait_addr_q;
+  logic                                        wait_read_q;
+  logic                                        wait_write_q;
+  logic [              1:0]                    flight_q;
+  logic [              1:0][CbusAddrWidth-1:0] flight_addr_q;
+  logic                                        word_valid_q;
+  logic [CbusDataWidth-1:0]                    word_q;
+  logic                                        answer_valid_q;
+  logic [CbusDataWidth-1:0]                    answer_rdata_q;
+  logic                                        diag_bus_q;
+  logic                                        out_q;
+
+  assign diag_take = diag_req_i.valid && diag_ready_o && !diag_flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q   <= '0;
+      wait_addr_q    <= '0;
+      wait_read_q    <= 1'b0;
+      wait_write_q   <= 1'b0;
+      flight_q       <= '0;
+      flight_addr_q  <= '0;
+      word_valid_q   <= 1'b0;
+      word_q         <= '0;
+      answer_valid_q <= 1'b0;
+      answer_rdata_q <= '0;
+      diag_bus_q     <= 1'b0;
+      out_q          <= 1'b0;
+    end else begin
+      out_q      <= 1'b1;
+      diag_bus_q <= diag_grant_o;
+      if (diag_flush_i) begin
+        wait_count_q   <= '0;
+        wait_read_q    <= wait_write_q;
+        flight_q       <= '0;
+        word_valid_q   <= 1'b0;
+        answer_valid_q <= 1'b0;
+      end else begin
+        if (diag_take) begin
+          wait_addr_q[wait_write_q] <= diag_req_i.addr;
+          wait_write_q              <= !wait_write_q;
+        end
+        if (diag_first) begin
+          wait_read_q <= !wait_read_q;
+        end
+        wait_count_q   <= wait_count_q + 2'(diag_take) - 2'(diag_first);
+        flight_q       <= {flight_q[0], diag_first};
+        flight_addr_q  <= {flight_addr_q[0], wait_addr_q[wait_read_q]};
+        word_valid_q   <= flight_q[1];
+        word_q         <= holder_hit(flight_addr_q[1]) ? word_of(flight_addr_q[1], key_i) : '0;
+        answer_valid_q <= word_valid_q;
+      end
+      answer_rdata_q <= word_q;
+    end
+  end
 
   // ==========================================================================
   // Expected bus and window answer
@@ -176,14 +263,23 @@ module dk_fv_ckpt_arb
   logic      [CbusDataWidth-1:0]                    kept_q;
 
   always_comb begin
-    if (apb_req_o.valid) owner = apb_req_o;
-    else if (rb_req_i.valid) owner = rb_req_i;
-    else if (snap_req_i.valid) owner = snap_req_i;
-    else owner = '0;
+    owner = '0;
+    if (apb_req_o.valid) begin
+      owner = apb_req_o;
+    end else if (rb_req_i.valid) begin
+      owner = rb_req_i;
+    end else if (snap_req_i.valid) begin
+      owner = snap_req_i;
+    end else if (diag_first) begin
+      owner.valid = 1'b1;
+      owner.addr  = wait_addr_q[wait_read_q];
+    end
   end
 
   assign rb_first   = rb_req_i.valid && !apb_req_o.valid;
   assign snap_first = snap_req_i.valid && !apb_req_o.valid && !rb_req_i.valid;
+  assign diag_first = (wait_count_q != '0) && !diag_flush_i && !apb_req_o.valid && !rb_req_i.valid
+                   && !snap_req_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,9 +323,25 @@ module dk_fv_ckpt_arb
   `DK_FV_ASSERT(p_grants, !rst_ni || ((rb_grant_o == rb_first) && (snap_grant_o == snap_first)),
                 clk_i)
   `DK_FV_ASSERT(p_one_owner,
-                !rst_ni || ((32'(apb_req_o.valid) + 32'(rb_grant_o) + 32'(snap_grant_o)) <= 1),
-                clk_i)
+                !rst_ni || ((32'(apb_req_o.valid) + 32'(rb_grant_o) + 32'(snap_grant_o)
+                             + 32'(diag_grant_o)) <= 1), clk_i)
   `DK_FV_ASSERT(p_bus, !rst_ni || (cbus_req_o == owner_q), clk_i)
+
+  // the diagnostic is granted exactly the cycles free of the other three
+  `DK_FV_ASSERT(p_diag_grant, !rst_ni || (diag_grant_o == diag_first), clk_i)
+
+  // a bus cycle granted to the diagnostic is never a write
+  `DK_FV_ASSERT(p_diag_never_writes,
+                !rst_ni || !diag_bus_q || (cbus_req_o.valid && !cbus_req_o.write), clk_i)
+
+  // ready only with room, and with room after the first cycle out of reset
+  `DK_FV_ASSERT(p_diag_ready, !rst_ni || (diag_ready_o == (out_q && (wait_count_q != 2'd2))), clk_i)
+  `DK_FV_ASSERT(p_diag_room, !rst_ni || (wait_count_q <= 2'd2), clk_i)
+
+  // each read answered once, in order, with its own word, and nothing else
+  `DK_FV_ASSERT(p_diag_answer,
+                !rst_ni || ((diag_rsp_o.valid == answer_valid_q)
+                            && (!answer_valid_q || (diag_rsp_o.rdata == answer_rdata_q))), clk_i)
 
   // the window read reaches a holder and its answer is on the OR
   `DK_FV_ASSERT(p_own_answer,

@@ -18,32 +18,37 @@ module tb_fv_ckpt_arb;
     Done
   } phase_e;
 
-  logic                          clk = 1'b0;
-  logic                          rst_n;
-  logic                          strobe;
-  logic                          xfer;
-  logic                          done;
-  logic                          error;
-  logic                          write;
-  logic                          sel_addr;
-  logic                          sel_wdata;
-  logic                          sel_cmd;
-  logic                          sel_commit;
-  logic      [             31:0] wdata;
-  logic      [              3:0] strb;
-  logic                          coef_wait;
-  logic                          coef_error;
-  logic      [             31:0] coef_rdata;
-  cbus_req_t                     rb_req;
-  cbus_req_t                     snap_req;
-  logic                          rb_grant;
-  logic                          snap_grant;
-  logic      [CbusDataWidth-1:0] key;
-  cbus_req_t                     apb_req;
-  cbus_req_t                     cbus_req;
-  cbus_rsp_t                     cbus_rsp;
-  logic                          model_take;
-  logic      [CbusDataWidth-1:0] model_expect;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  logic                             strobe;
+  logic                             xfer;
+  logic                             done;
+  logic                             error;
+  logic                             write;
+  logic                             sel_addr;
+  logic                             sel_wdata;
+  logic                             sel_cmd;
+  logic                             sel_commit;
+  logic         [             31:0] wdata;
+  logic         [              3:0] strb;
+  logic                             coef_wait;
+  logic                             coef_error;
+  logic         [             31:0] coef_rdata;
+  cbus_req_t                        rb_req;
+  cbus_req_t                        snap_req;
+  logic                             rb_grant;
+  logic                             snap_grant;
+  cbus_rd_req_t                     diag_req;
+  logic                             diag_flush;
+  logic                             diag_ready;
+  logic                             diag_grant;
+  cbus_rd_rsp_t                     diag_rsp;
+  logic         [CbusDataWidth-1:0] key;
+  cbus_req_t                        apb_req;
+  cbus_req_t                        cbus_req;
+  cbus_rsp_t                        cbus_rsp;
+  logic                             model_take;
+  logic         [CbusDataWidth-1:0] model_expect;
 
   dk_fv_ckpt_arb u_dut (
     .clk_i       (clk),
@@ -66,6 +71,11 @@ module tb_fv_ckpt_arb;
     .snap_req_i  (snap_req),
     .rb_grant_o  (rb_grant),
     .snap_grant_o(snap_grant),
+    .diag_req_i  (diag_req),
+    .diag_flush_i(diag_flush),
+    .diag_ready_o(diag_ready),
+    .diag_grant_o(diag_grant),
+    .diag_rsp_o  (diag_rsp),
     .key_i       (key),
     .apb_req_o   (apb_req),
     .cbus_req_o  (cbus_req),
@@ -150,6 +160,33 @@ module tb_fv_ckpt_arb;
   endtask
 
   // ==========================================================================
+  // Diagnostic side
+  // ==========================================================================
+
+  // Behaves as the request register of dk_diag: in one phase of each 500
+  // cycles a request is held until taken, in the other it changes freely.
+  // The rollback and snapshot requests leave the bus free often enough for
+  // the buffer to drain and fill.
+  logic diag_taken_q;
+
+  always_ff @(posedge clk) begin
+    diag_taken_q <= rst_n && diag_req.valid && diag_ready && !diag_flush;
+  end
+
+  task automatic step_diag(input int unsigned cycle);
+    if (((cycle / 500) % 2 == 0) && diag_req.valid && !diag_taken_q) begin
+      diag_flush = ($urandom % 100) < 2;
+      return;
+    end
+    diag_req       = '0;
+    diag_req.valid = ($urandom % 100) < 70;
+    if (diag_req.valid) begin
+      diag_req.addr = CbusAddrWidth'($urandom);
+    end
+    diag_flush = ($urandom % 100) < 2;
+  endtask
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
 
@@ -168,16 +205,18 @@ module tb_fv_ckpt_arb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n    = 1'b0;
-    strobe   = 1'b0;
-    done     = 1'b0;
-    error    = 1'b0;
-    xfer     = 1'b0;
-    wdata    = '0;
-    strb     = '0;
-    key      = '0;
-    rb_req   = '0;
-    snap_req = '0;
+    rst_n      = 1'b0;
+    strobe     = 1'b0;
+    done       = 1'b0;
+    error      = 1'b0;
+    xfer       = 1'b0;
+    wdata      = '0;
+    strb       = '0;
+    key        = '0;
+    rb_req     = '0;
+    snap_req   = '0;
+    diag_req   = '0;
+    diag_flush = 1'b0;
     end_access();
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -188,18 +227,65 @@ module tb_fv_ckpt_arb;
         step_apb();
         rb_req   = random_req(40);
         snap_req = random_req(50);
+        step_diag(cycle);
       end else begin
-        done     = 1'b0;
-        error    = 1'b0;
-        xfer     = 1'b0;
-        rb_req   = '0;
-        snap_req = '0;
+        done       = 1'b0;
+        error      = 1'b0;
+        xfer       = 1'b0;
+        rb_req     = '0;
+        snap_req   = '0;
+        diag_req   = '0;
+        diag_flush = 1'b0;
         end_access();
       end
     end
     @(negedge clk);
     report();
   end
+
+  // ==========================================================================
+  // Diagnostic reference
+  // ==========================================================================
+
+  // requests taken, oldest first
+  logic [CbusAddrWidth-1:0]                    diag_front;
+  logic [              1:0]                    diag_waiting;
+  logic                                        diag_first;
+  logic                                        diag_take;
+  logic [              3:0]                    flush_q;
+  logic [              3:0][CbusAddrWidth-1:0] diag_addr_q;
+  logic                                        out_q;
+  logic [CbusAddrWidth-1:0]                    diag_queue   [$];
+
+  assign diag_take = diag_req.valid && diag_ready && !diag_flush;
+  assign diag_front = (diag_queue.size() != 0) ? diag_queue[0] : '0;
+  assign diag_waiting = 2'(diag_queue.size());
+  assign diag_first = (diag_waiting != '0) && !diag_flush && !apb_req.valid && !rb_req.valid
+                   && !snap_req.valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      diag_queue.delete();
+      out_q <= 1'b0;
+    end else begin
+      out_q <= 1'b1;
+      if (diag_flush) begin
+        diag_queue.delete();
+      end else begin
+        if (diag_grant && (diag_queue.size() != 0)) void'(diag_queue.pop_front());
+        if (diag_take) diag_queue.push_back(diag_req.addr);
+      end
+    end
+    flush_q     <= {flush_q[2:0], rst_n && diag_flush};
+    diag_addr_q <= {diag_addr_q[2:0], diag_front};
+  end
+
+  function automatic logic [CbusDataWidth-1:0] diag_word(input logic [CbusAddrWidth-1:0] addr,
+                                                         input logic [CbusDataWidth-1:0] key_value);
+    logic hit;
+    hit = !addr[CbusAddrWidth-1] || (addr[CbusAddrWidth-2:1] == '0);
+    return hit ? word_of(addr, key_value) : '0;
+  endfunction
 
   // ==========================================================================
   // Properties
@@ -212,18 +298,20 @@ module tb_fv_ckpt_arb;
   logic                                        any_grant;
   logic [   ReadAnswer-1:0][CbusAddrWidth-1:0] apb_addr_q;
   logic [CbusDataWidth-1:0]                    key_q;
+  logic [CbusDataWidth-1:0]                    key_q2;
   logic [CbusDataWidth-1:0]                    apb_expect;
 
-  assign any_req = apb_req.valid || rb_req.valid || snap_req.valid;
-  assign apb_read = apb_req.valid && !apb_req.write;
-  assign rb_first = rb_req.valid && !apb_req.valid;
+  assign any_req    = apb_req.valid || rb_req.valid || snap_req.valid || diag_first;
+  assign apb_read   = apb_req.valid && !apb_req.write;
+  assign rb_first   = rb_req.valid && !apb_req.valid;
   assign snap_first = snap_req.valid && !apb_req.valid && !rb_req.valid;
-  assign any_grant = rb_grant || snap_grant;
+  assign any_grant  = rb_grant || snap_grant || diag_grant;
 
   // word of the window read three cycles back, sampled one cycle back
   always_ff @(posedge clk) begin
     apb_addr_q <= {apb_addr_q[ReadAnswer-2:0], apb_req.addr};
     key_q      <= key;
+    key_q2     <= key_q;
   end
 
   assign apb_expect = word_of(apb_addr_q[ReadAnswer-1], key_q);
@@ -236,7 +324,22 @@ module tb_fv_ckpt_arb;
   `DK_ASSERT(a_snap_waits, (snap_req.valid && (apb_req.valid || rb_req.valid)) |-> !snap_grant,
              clk, rst_n)
   `DK_ASSERT(a_idle_bus, !any_req |-> !any_grant ##1 (cbus_req == '0), clk, rst_n)
-  `DK_ASSERT(a_one_owner, $onehot0({apb_req.valid, rb_grant, snap_grant}), clk, rst_n)
+  `DK_ASSERT(a_one_owner, $onehot0({apb_req.valid, rb_grant, snap_grant, diag_grant}), clk, rst_n)
+
+  // diagnostic reads in order, read-only, each answered once or dropped by a flush
+  `DK_ASSERT(a_diag_owner, diag_first |-> diag_grant ##1 (cbus_req.valid && !cbus_req.write
+             && (cbus_req.addr == $past(diag_front)) && (cbus_req.wdata == '0)), clk, rst_n)
+  `DK_ASSERT(a_diag_waits, !diag_first |-> !diag_grant, clk, rst_n)
+  `DK_ASSERT(a_diag_never_writes, diag_grant |=> cbus_req.valid && !cbus_req.write, clk, rst_n)
+  `DK_ASSERT(a_diag_room, diag_ready |-> (diag_waiting < 2'd2), clk, rst_n)
+  `DK_ASSERT(a_diag_ready, (out_q && (diag_waiting < 2'd2)) |-> diag_ready, clk, rst_n)
+  `DK_ASSERT(a_diag_answer,
+             diag_grant |-> ##4 ((flush_q[2:0] != '0) ? !diag_rsp.valid : (diag_rsp.valid
+             && (diag_rsp.rdata == diag_word(diag_addr_q[3], key_q2)))), clk, rst_n)
+  `DK_ASSERT(a_diag_no_extra, !diag_grant |-> ##4 !diag_rsp.valid, clk, rst_n)
+  `DK_ASSERT(a_diag_flush_quiet, diag_flush |=> !diag_rsp.valid ##1 !diag_rsp.valid ##1
+             !diag_rsp.valid ##1 !diag_rsp.valid, clk, rst_n)
+
 
   // the window read answered on the OR, then taken once into COEF_RDATA
   `DK_ASSERT(a_apb_answer,
@@ -263,6 +366,13 @@ module tb_fv_ckpt_arb;
   int unsigned snap_grants;
   int unsigned snap_waits;
   int unsigned resets;
+  int unsigned diag_grants;
+  int unsigned diag_waits;
+  int unsigned diag_answers;
+  int unsigned diag_full;
+  int unsigned diag_dropped;
+  int unsigned diag_streak;
+  int unsigned diag_run;
 
   // a rollback or snapshot read answered on the OR
   assign foreign_read = cbus_rsp.hit && !model_take && (cbus_rsp.rdata != '0);
@@ -282,6 +392,13 @@ module tb_fv_ckpt_arb;
     if (rst_n && rb_req.valid && apb_req.valid) rb_waits++;
     if (rst_n && snap_grant) snap_grants++;
     if (rst_n && snap_req.valid && (apb_req.valid || rb_req.valid)) snap_waits++;
+    if (rst_n && diag_grant) diag_grants++;
+    if (rst_n && (diag_waiting != '0) && !diag_grant) diag_waits++;
+    if (rst_n && diag_rsp.valid) diag_answers++;
+    if (rst_n && out_q && !diag_ready) diag_full++;
+    if (rst_n && $past(diag_grant, 4) && !diag_rsp.valid) diag_dropped++;
+    diag_run = (rst_n && diag_grant) ? diag_run + 1 : 0;
+    if (diag_run > diag_streak) diag_streak = diag_run;
   end
 
   task automatic report();
@@ -291,8 +408,14 @@ module tb_fv_ckpt_arb;
     $display("ckpt_arb sim: %0d bus requests without a hit", misses);
     $display("ckpt_arb sim: rollback %0d grants, %0d waits, snapshot %0d grants, %0d waits",
              rb_grants, rb_waits, snap_grants, snap_waits);
+    $display("ckpt_arb sim: diagnostic %0d grants, %0d waits, %0d answers, %0d dropped by a flush",
+             diag_grants, diag_waits, diag_answers, diag_dropped);
+    $display("ckpt_arb sim: diagnostic buffer full in %0d cycles, longest run of grants %0d",
+             diag_full, diag_streak);
     if ((window_reads == 0) || (window_writes == 0) || (foreign_next == 0) || (misses == 0)
-        || (rb_grants == 0) || (rb_waits == 0) || (snap_grants == 0) || (snap_waits == 0)) begin
+        || (rb_grants == 0) || (rb_waits == 0) || (snap_grants == 0) || (snap_waits == 0)
+        || (diag_grants == 0) || (diag_waits == 0) || (diag_answers == 0) || (diag_full == 0)
+        || (diag_dropped == 0) || (diag_streak < 3)) begin
       $fatal(1, "ckpt_arb sim: FAIL");
     end
     $finish;
