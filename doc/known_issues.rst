@@ -255,6 +255,24 @@ weaknesses found by probes and by reasoning.
        ``dk_ckpt`` whose snapshot and rollback lengths are programmable, and a
        simplified schedule. The episode bound assertion sits in ``dk_recov``
        and is not exercised there against the real store.
+   * - Diagnostic reads in the ``dk_ckpt`` testbench
+     - The cycle model of the diagnostic buffer in the ``dk_ckpt`` unit
+       testbench was written from section 14.1 of the Interface Specification
+       together with the RTL, so the two share one reading of that section.
+       The testbench therefore also checks the reads without the model: the
+       request order on the bus, the answer word of each read four cycles
+       after its grant, drops only by a flush and one read per clock on a
+       free bus.
+   * - Scope of the ``ckpt_arb`` proof
+     - The proof takes ``dk_ckpt_arb`` and ``dk_ckpt_diag`` on their own
+       ports. The reset gating and the wiring of the diagnostic port inside
+       ``dk_ckpt`` are checked by the ``dk_ckpt`` unit testbench only, and the
+       path through ``dk_diag`` by the top-level tests.
+   * - ``dk_ckpt`` figures after the diagnostic buffer
+     - The synthesis and layout figures of ``dk_ckpt`` in the README were
+       measured before the diagnostic request buffer and the fourth
+       requester were added (67 registers), and have not been measured
+       again.
    * - Canceller adaptation in DATA at the reset step
      - With ``CANC_D`` at its reset value, an echo tap pushed off its value
        moved back only 632 LSB in a DATA run at 10G, against 137,000 to

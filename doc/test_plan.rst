@@ -706,7 +706,9 @@ Most unhit lines are constant functions (the tree shape of ``dk_csa_reduce``
 and the offset table of ``dk_canc_err``), which run during elaboration and
 never in simulation. They are counted, not excluded. Two cover points, an
 initialization meeting an update in the FFE and in the DFE, were removed
-because the schedule never lets the two meet (section 5.2).
+because the schedule never lets the two meet (section 5.2). The 17 cover
+points of the cable diagnostics and of the diagnostic reads of ``dk_ckpt``
+were added after that run and are not part of these figures.
 
 5.1 Exclusions
 --------------
