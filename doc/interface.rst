@@ -1741,9 +1741,9 @@ one of them is driven from a register of the unit that sends it.
    ================  ===  =================  =====  ==============================================
    Port              Dir  Type               Reset  Function
    ================  ===  =================  =====  ==============================================
-   ``diag_req_i``    in   ``cbus_rd_req_t``         Read request: valid and 13-bit word address
+   ``diag_req_i``    in   ``cbus_rd_req_t``         Read request, valid bit and 13-bit address 
    ``diag_ready_o``  out  1                  0      The buffer can take a request in this cycle
-   ``diag_rsp_o``    out  ``cbus_rd_rsp_t``  0      Answer: valid and 32-bit read data
+   ``diag_rsp_o``    out  ``cbus_rd_rsp_t``  0      Answer, valid bit and 32-bit read data    
    ``diag_flush_i``  in   1                         Drop the buffered reads and their answers
    ================  ===  =================  =====  ==============================================
 
@@ -1758,8 +1758,8 @@ The buffer issues its requests in the order taken. The oldest one is granted
 in the first cycle ``g >= c + 1`` that is free for the diagnostic. It is a
 read on the bus in ``g + 1``, the word is read as it stands in ``g + 2``
 (section 8.1), and ``diag_rsp_o`` carries it with ``diag_rsp_o.valid`` high
-in ``g + 4``. Every granted read gives exactly one answer, in the order of
-the requests. The data is extended as in section 8.1 and is 0 for an unmapped
+in ``g + 4``. Every granted read that no flush drops gives exactly one
+answer, in the order of the requests. The data is extended as in section 8.1 and is 0 for an unmapped
 address. ``diag_rsp_o.rdata`` has no meaning while ``diag_rsp_o.valid`` is
 low.
 
@@ -1773,12 +1773,13 @@ The diagnostic port has no write bit and no write data, so every bus cycle
 granted to it is a read. Its reads change no coefficient, bank or event, and
 an answer to a diagnostic read never reaches ``COEF_RDATA`` or a bank.
 
-``dk_diag`` raises ``diag_flush_i`` for one cycle ``f`` when it aborts a scan
-(section 16). The buffer is emptied at the end of ``f``, a request offered in
-``f`` is not taken, and no diagnostic read is granted in ``f``. Reads granted
-before ``f`` still take their bus cycles but give no answer after ``f``:
-``diag_rsp_o.valid`` is low in cycles ``f + 1`` to ``f + 4``, and every later
-answer belongs to a request taken after ``f``. An answer in ``f`` or before
+``dk_diag`` raises ``diag_flush_i`` in the cycle after an abort cycle
+(section 16.6). In a cycle ``f`` with ``diag_flush_i`` high, the buffer is
+emptied at the end of ``f``, a request offered in ``f`` is not taken, and no
+diagnostic read is granted in ``f``. Reads granted before ``f`` still take
+their bus cycles but give no answer after ``f``. ``diag_rsp_o.valid`` is
+therefore low in cycles ``f + 1`` to ``f + 4``, and every later answer
+belongs to a request taken after ``f``. An answer in ``f`` or before
 belongs to a request taken before ``f``. ``diag_ready_o`` is high in
 ``f + 1``. A reset empties the buffer and drops the answers in flight in the
 same way.
