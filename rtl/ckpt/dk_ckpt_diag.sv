@@ -109,8 +109,10 @@ module dk_ckpt_diag
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_q[ReadDepth-1]) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_rdata_q <= '0;
+    end else if (read_q[ReadDepth-1]) begin
       rsp_rdata_q <= cbus_rsp_i.rdata;
     end
   end
