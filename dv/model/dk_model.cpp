@@ -176,6 +176,7 @@ void Model::State::reset() {
   std::memset(&events, 0, sizeof(events));
   recov_reset();
   super_reset();
+  diag_reset();
 }
 
 // ============================================================================
@@ -264,6 +265,7 @@ void Model::State::step(const PortsIn& in) {
   recov_end(in, strobe);
   super_end(in, strobe);
   bus_apply();
+  diag_end();
   if (strobe && commit_pending) commit_strobe();
   if (apb_apply) reg_write(apb_offset, apb_wdata, apb_strb);
   count_events();

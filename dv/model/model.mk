@@ -10,6 +10,7 @@ MODEL_SRCS := $(MODEL_DIR)/dk_model.cpp \
               $(MODEL_DIR)/model_regs.cpp \
               $(MODEL_DIR)/model_super.cpp \
               $(MODEL_DIR)/model_recov.cpp \
+              $(MODEL_DIR)/model_diag.cpp \
               $(MODEL_DIR)/thp_model.cpp \
               $(MODEL_DIR)/../unit/ckpt/ckpt_unit_model.cpp
 

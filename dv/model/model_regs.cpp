@@ -153,9 +153,18 @@ void Model::State::bus_request(bool strobe) {
   bus_now.valid = out.req.valid;
   bus_now.write = out.req.write;
   bus_now.apb   = apb_granted;
+  bus_now.diag  = false;
   apb_granted   = apb.valid;
   bus_now.addr  = out.req.addr & 0x1FFF;
   bus_now.data  = out.req.wdata;
+  if (diag.granted) {
+    bus_now.valid = true;
+    bus_now.write = false;
+    bus_now.diag  = true;
+    bus_now.addr  = diag.granted_addr & 0x1FFF;
+    bus_now.data  = 0;
+  }
+  diag_arbitrate(ckpt.grant(ci).valid);
   recov.ckpt_now = out.evt;
   recov.ckpt_seen = ckpt_status();
   ckpt_stat      = out.evt;
@@ -167,6 +176,7 @@ void Model::State::bus_request(bool strobe) {
 void Model::State::bus_apply() {
   if (bus_land.valid && bus_land.write) bus_write(bus_land.addr, bus_land.data);
   if (bus_answer.valid && !bus_answer.write && bus_answer.apb) coef_rdata = bus_answer.data;
+  if (bus_answer.valid && !bus_answer.write && bus_answer.diag) diag_answer(bus_answer.data);
 
   bus_answer   = bus_sampling;
   bus_sampling = BusOp();
@@ -199,6 +209,7 @@ bool Model::State::reg_mapped(uint32_t offset) const {
   if (offset >= kRegCoefAddr && offset <= kRegFfeStepLive) return true;
   if (offset >= kRegUnderrunCnt && offset <= kRegTimSatCnt) return true;
   if (offset >= kRegSchedHold && offset <= kRegLast) return true;
+  if (diag_reg_mapped(offset)) return true;
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
     return ((offset - kRegPairBase) % kRegPairStride) <= kRegPairMseRef;
   }
@@ -218,11 +229,13 @@ bool Model::State::reg_read_only(uint32_t offset) const {
     case kRegSuperStatus:
     case kRegCkptStatus:
     case kRegRecStatus:
+    case kRegDiagStatus:
       return true;
     default:
       break;
   }
-  if (offset >= kRegPairBase) {
+  if (offset >= kRegDiagResult && offset < kRegDiagSet) return true;
+  if (offset >= kRegPairBase && offset < kRegDiagResult) {
     const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
     return (local >= 0x24 && local <= 0x2C) || local == kRegPairMseRef;
   }
@@ -283,6 +296,7 @@ uint32_t Model::State::reg_read(uint32_t offset) const {
     default:               break;
   }
   if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) return rec_cnt[(offset - kRegRecCntFirst) / 4];
+  if (diag_reg_mapped(offset)) return diag_reg_read(offset);
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
     const int      pair  = int((offset - kRegPairBase) / kRegPairStride);
     const uint32_t local = (offset - kRegPairBase) % kRegPairStride;
@@ -353,6 +367,10 @@ void Model::State::reg_write(uint32_t offset, uint32_t wdata, uint8_t strb) {
   }
   if (offset >= kRegRecCntFirst && offset <= kRegRecCntLast) {
     if (strobe0) rec_cnt[(offset - kRegRecCntFirst) / 4] = 0;
+    return;
+  }
+  if (diag_reg_mapped(offset)) {
+    diag_reg_write(offset, wdata, strb);
     return;
   }
   if (offset >= kRegPairBase && offset < kRegPairBase + kPairs * kRegPairStride) {
@@ -483,6 +501,7 @@ void Model::State::count_events() {
   if (events.export_limit) export_limit_cnt = count_up(export_limit_cnt);
   if (events.guard_fail)   guard_fail_cnt   = count_up(guard_fail_cnt);
   if (events.restart)      restart_cnt      = count_up(restart_cnt);
+  if (events.diag_error)   diag.err_cnt     = count_up(diag.err_cnt);
 
   if (events.pair[kCntAdcMiss])    status |= kIrqAdcMissing;
   if (events.pair[kCntAdcOff])     status |= kIrqAdcOffstrobe;
@@ -498,6 +517,7 @@ void Model::State::count_events() {
   if (events.export_done)  status |= kIrqExportDone;
   if (events.export_abort) status |= kIrqExportAbort;
   if (events.restart)      status |= kIrqRestart;
+  if (events.diag_done)    status |= kIrqDiagDone;
 
   // checkpoint store, reported to the statistics and the supervisor alike
   static const struct { uint8_t event; int counter; uint32_t irq; } kCkptStats[] = {

@@ -544,7 +544,7 @@ void check_recovery_registers() {
   d.access(true, kAdaptCtrl, 0xFFFFFFFFu);
   expect_reg("ADAPT_CTRL mask", d.access(false, kAdaptCtrl, 0), 0x0000033Fu);
   d.access(true, kIrqEnable, 0xFFFFFFFFu);
-  expect_reg("IRQ_ENABLE mask", d.access(false, kIrqEnable, 0), 0x0007FFFFu);
+  expect_reg("IRQ_ENABLE mask", d.access(false, kIrqEnable, 0), 0x000FFFFFu);
 }
 
 // ============================================================================
@@ -1826,6 +1826,193 @@ void check_thp() {
   }
 }
 
+// ============================================================================
+// Cable diagnostics: class, flags and distance of constructed tap vectors
+// ============================================================================
+
+constexpr uint32_t kDiagCtrl    = 0x0F0;
+constexpr uint32_t kDiagStatus  = 0x0F4;
+constexpr uint32_t kDiagResult  = 0x200;
+constexpr uint32_t kDiagWindow  = 0x300;   // 10G set
+constexpr uint32_t kDiagScale   = 0x308;
+constexpr uint32_t kDiagTh0     = 0x310;
+constexpr uint32_t kIrqDiagDone = 1u << 19;
+
+struct DiagExpect {
+  uint32_t result;
+  uint32_t dist;
+  uint32_t peak;
+  uint32_t hyb;
+  uint32_t ga;
+};
+
+// echo tap k of a pair with its filter bits Fe and random guard bits
+void write_echo(Driver& d, int pair, int tap, int32_t fe, uint32_t guard) {
+  coef_write(d, 0x400u * uint32_t(pair) + uint32_t(tap), (uint32_t(fe) << 8) | (guard & 0xFF));
+}
+
+// start, then poll BUSY; false when the scan did not end in time
+bool diag_scan(Driver& d, uint32_t ctrl) {
+  d.access(true, kIrqStatus, kIrqDiagDone);
+  d.access(true, kDiagCtrl, ctrl | 1u);
+  // BUSY shows from the cycle after the start cycle
+  d.idle_until(d.cycle() + 1);
+  for (int poll = 0; poll < 2000; ++poll) {
+    if ((d.access(false, kDiagStatus, 0) & 1u) == 0) {
+      return (d.access(false, kIrqStatus, 0) & kIrqDiagDone) != 0;
+    }
+  }
+  return false;
+}
+
+void expect_diag(Driver& d, const char* what, int pair, const DiagExpect& want) {
+  const uint32_t base = kDiagResult + 0x20u * uint32_t(pair);
+  char text[96];
+  const char* names[5] = {"DIAG_RESULT", "DIAG_DIST", "DIAG_PEAK", "DIAG_HYB", "DIAG_GA"};
+  const uint32_t values[5] = {want.result, want.dist, want.peak, want.hyb, want.ga};
+  for (int i = 0; i < 5; ++i) {
+    std::snprintf(text, sizeof text, "diagnostic %s pair %d %s", what, pair, names[i]);
+    expect_reg(text, d.access(false, base + 4u * uint32_t(i), 0), values[i]);
+  }
+}
+
+// Written from the rules of the specification as a whole-vector search, to
+// be checked against the engine that takes the answers one by one.
+DiagExpect diag_reference(const std::vector<int32_t>& fe, uint32_t ga, uint32_t window, uint32_t scale,
+                          const uint32_t th[8], bool polarity) {
+  const int64_t taps  = int64_t(fe.size());
+  const int64_t first_window = window & 0x3F;
+  const int64_t last_window  = std::max<int64_t>(first_window, (window >> 8) & 0x3F);
+  const int64_t skip  = (window >> 16) & 0xFF;
+  const int64_t cal   = int64_t(int8_t(uint8_t(window >> 24)));
+  const int64_t gain  = (ga >> 8) & 0xFFFF;
+  const int     shift = int((scale >> 16) & 7);
+
+  int64_t hyb = first_window;
+  for (int64_t k = first_window; k <= last_window; ++k)
+    if (std::llabs(fe[k]) > std::llabs(fe[hyb])) hyb = k;
+  const int64_t origin = hyb + cal;
+  const int64_t first  = std::max<int64_t>(0, origin + skip);
+
+  auto segment = [&](int64_t k) { return std::min<int64_t>(7, (k - origin) >> shift); };
+  auto threshold = [&](int64_t k, bool fault) {
+    const int64_t word = fault ? th[segment(k)] >> 16 : th[segment(k)] & 0xFFFF;
+    return (word * gain + 2048) / 4096;
+  };
+  auto above = [&](int64_t k) { return std::llabs(fe[k]) > threshold(k, false); };
+
+  DiagExpect r{};
+  r.ga  = ga;
+  r.hyb = uint32_t(fe[hyb]);
+  int64_t start = first;
+  while (start < taps && !above(start)) ++start;
+  if (start >= taps) {
+    r.result = 1u | uint32_t(hyb << 16);
+    return r;
+  }
+  int64_t end = start;
+  while (end + 1 < taps && above(end + 1)) ++end;
+  int64_t peak = start;
+  for (int64_t k = start; k <= end; ++k)
+    if (std::llabs(fe[k]) > std::llabs(fe[peak])) peak = k;
+
+  const bool neg = (fe[peak] < 0) != polarity;
+  const bool big = std::llabs(fe[peak]) > threshold(peak, true);
+  const uint32_t cls = big ? (neg ? 3u : 2u) : (neg ? 5u : 4u);
+  r.result = cls | (end == taps - 1 ? 0x10u : 0u) | (start == first ? 0x20u : 0u) | uint32_t(peak << 8) |
+             uint32_t(hyb << 16);
+  r.dist = uint32_t(std::min<int64_t>(65535, ((peak - origin) * int64_t(scale & 0xFFFF) + 128) / 256));
+  r.peak = uint32_t(fe[peak]);
+  return r;
+}
+
+// Full build at 10G with the reset 10G set unless written. The values of the
+// four constructed cases are worked out by hand:
+//   pair 1, GA 0x0C0000 (G 0.75): Tm[1] = 2044, Tf[1] = 10220. The run is
+//     taps 60 to 63, taps 61 and 62 tie at 10220 so m = 61, not above Tf:
+//     low impedance, d = 53, DIST = (53 * 3262 + 128) >> 8 = 675.
+//   pair 0: every tap 0, no reflection, hybrid peak at HYB_FIRST = 2.
+//   pair 3, POLARITY: taps 2 and 14 tie at 70000 so h = 2, f = 16, the run
+//     starts at f (TAIL), m = 17 with -15488 above Tf[0] = 15487 and the sign
+//     inverted: open, DIST = (15 * 3262 + 128) >> 8 = 191.
+//   pair 2, CAL -100, SKIP 255, scale 0xFFFF: o = -90, f = 165, the run
+//     254 to 255 ends on the last tap (CUT), -4017 above Tf[7] = 4016: short,
+//     d = 345, DIST saturated to 65535.
+//   pair 0 again with CAL 127, SKIP 255: f beyond the last tap, no reflection.
+void check_diag_arithmetic() {
+  Driver d(0);
+  std::mt19937 rng(11);
+
+  // pair 1 and pair 0
+  coef_write(d, 0x400u + 0x240u, 0x0C0000u);
+  const std::vector<std::pair<int, int32_t>> pair1 = {
+      {6, 20000}, {8, -45000}, {9, 45000}, {59, 2044}, {60, -2045}, {61, -10220}, {62, 10220}, {63, 2100}, {70, -30000}};
+  for (const auto& t : pair1) write_echo(d, 1, t.first, t.second, rng());
+  if (!diag_scan(d, 0x3u << 4)) {
+    std::printf("FAIL diagnostic scan of pairs 0 and 1 did not end with DIAG_DONE\n");
+    ++failures;
+  }
+  expect_diag(d, "all zero", 0, {0x00020001u, 0, 0, 0, 0x100000u});
+  expect_diag(d, "low impedance", 1, {0x00083D05u, 675, 0xFFFFD814u, 0xFFFF5038u, 0x0C0000u});
+
+  // pair 3 with the polarity inverted
+  const std::vector<std::pair<int, int32_t>> pair3 = {{2, 70000}, {14, -70000}, {16, -3098}, {17, -15488}, {40, 90000}};
+  for (const auto& t : pair3) write_echo(d, 3, t.first, t.second, rng());
+  if (!diag_scan(d, (0x8u << 4) | 0x100u)) {
+    std::printf("FAIL diagnostic scan of pair 3 did not end with DIAG_DONE\n");
+    ++failures;
+  }
+  expect_diag(d, "tail", 3, {0x00021122u, 191, 0xFFFFC380u, 0x00011170u, 0x100000u});
+  expect_diag(d, "kept", 1, {0x00083D05u, 675, 0xFFFFD814u, 0xFFFF5038u, 0x0C0000u});
+
+  // pair 2 with a negative origin
+  d.access(true, kDiagWindow, 0x9CFF0E02u);
+  d.access(true, kDiagScale, 0x0005FFFFu);
+  const std::vector<std::pair<int, int32_t>> pair2 = {{10, 1000}, {254, 900}, {255, -4017}};
+  for (const auto& t : pair2) write_echo(d, 2, t.first, t.second, rng());
+  if (!diag_scan(d, 0x4u << 4)) {
+    std::printf("FAIL diagnostic scan of pair 2 did not end with DIAG_DONE\n");
+    ++failures;
+  }
+  expect_diag(d, "cut", 2, {0x000AFF13u, 65535, 0xFFFFF04Fu, 0x000003E8u, 0x100000u});
+
+  d.access(true, kDiagWindow, 0x7FFF0E02u);
+  if (!diag_scan(d, 0x1u << 4)) {
+    std::printf("FAIL diagnostic scan with no scanned tap did not end with DIAG_DONE\n");
+    ++failures;
+  }
+  expect_diag(d, "no scanned tap", 0, {0x00020001u, 0, 0, 0, 0x100000u});
+
+  // random sparse vectors near the thresholds against the reference search
+  uint32_t th[8];
+  for (int s = 0; s < 8; ++s) th[s] = d.access(false, kDiagTh0 + 4u * uint32_t(s), 0);
+  for (int trial = 0; trial < 12; ++trial) {
+    const uint32_t window = (uint32_t(rng() % 9) << 24) | ((8u + rng() % 20) << 16) | ((rng() % 24) << 8) | (rng() % 16);
+    const uint32_t scale  = (uint32_t(rng() % 8) << 16) | (rng() & 0xFFFF);
+    const uint32_t ga     = 0x040000u + (rng() % 0x200000u);
+    const bool polarity   = rng() & 1u;
+    d.access(true, kDiagWindow, window);
+    d.access(true, kDiagScale, scale);
+    coef_write(d, 0x400u * 2 + 0x240u, ga);
+
+    std::vector<int32_t> fe(256, 0);
+    for (int k = 0; k < 24; ++k) fe[k] = int32_t(rng() % 60001) - 30000;
+    for (int k = 24; k < 256; ++k) {
+      const uint32_t pick = rng() % 8;
+      if (pick < 3) fe[k] = int32_t(rng() % 9001) - 4500;
+      else if (pick == 3) fe[k] = int32_t(rng() % 40001) - 20000;
+    }
+    for (int k = 0; k < 256; ++k) write_echo(d, 2, k, fe[k], rng());
+    if (!diag_scan(d, (0x4u << 4) | (polarity ? 0x100u : 0u))) {
+      std::printf("FAIL diagnostic random trial %d did not end with DIAG_DONE\n", trial);
+      ++failures;
+    }
+    char what[32];
+    std::snprintf(what, sizeof what, "random trial %d", trial);
+    expect_diag(d, what, 2, diag_reference(fe, ga, window, scale, th, polarity));
+  }
+}
+
 int main() {
   check_thp();
   check_train_convergence(kFfeEnable, true, false);
@@ -1874,6 +2061,7 @@ int main() {
   check_gain_rule(0x04800481u, false);
   check_gain_rule(0x047F0000u, false);
   check_gain_rule(0x0FFF0000u, true);
+  check_diag_arithmetic();
   std::printf("model self-check: %s (%d mismatches)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

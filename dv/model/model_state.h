@@ -7,6 +7,7 @@
 
 #include <cstdint>
 #include <cstring>
+#include <deque>
 
 #include "../unit/ckpt/ckpt_unit_model.h"
 #include "dk_model.h"
@@ -172,6 +173,13 @@ constexpr uint32_t kRegGuardCtrl    = 0x0E0;
 constexpr uint32_t kRegGuardFailCnt = 0x0E4;
 constexpr uint32_t kRegRestartCnt   = 0x0E8;
 constexpr uint32_t kRegLast         = kRegRestartCnt;
+constexpr uint32_t kRegDiagCtrl     = 0x0F0;
+constexpr uint32_t kRegDiagStatus   = 0x0F4;
+constexpr uint32_t kRegDiagErrCnt   = 0x0F8;
+constexpr uint32_t kRegDiagResult   = 0x200;   // pair p at 0x200 + 0x20 * p
+constexpr uint32_t kRegDiagResStride = 0x020;
+constexpr uint32_t kRegDiagSet      = 0x300;   // rate r at 0x300 + 0x40 * r
+constexpr uint32_t kRegDiagSetStride = 0x040;
 constexpr uint32_t kRegPairBase     = 0x100;
 constexpr uint32_t kRegPairStride   = 0x040;
 constexpr uint32_t kRegPairMseRef   = 0x034;
@@ -211,7 +219,7 @@ constexpr uint32_t kMaskImpCfg      = 0xFFFF03FFu;
 constexpr uint32_t kMaskTimLimit    = 0x00000007u;
 constexpr uint32_t kMaskMseTarget   = 0x00FFFFFFu;
 constexpr uint32_t kMaskCoefAddr    = 0x80001FFFu;
-constexpr uint32_t kMaskIrq         = 0x0007FFFFu;
+constexpr uint32_t kMaskIrq         = 0x000FFFFFu;
 constexpr uint32_t kMaskAdaptCtrl   = 0x0000033Fu;
 constexpr uint32_t kMaskGuardGain   = 0x0FFF0FFFu;
 constexpr uint32_t kMaskGuardCtrl   = 0x3FFF0F07u;
@@ -220,6 +228,9 @@ constexpr uint32_t kMaskFfeInit     = 0x000FFFFFu;
 constexpr uint32_t kMaskCkptInject  = 0x07FF3FFFu;
 constexpr uint32_t kMaskRecCeil     = 0x00071FFFu;
 constexpr uint32_t kMaskRecLimit    = 0x00FFFFFFu;
+constexpr uint32_t kMaskDiagCtrl    = 0x000001F0u;
+constexpr uint32_t kMaskDiagWindow  = 0xFFFF3F3Fu;
+constexpr uint32_t kMaskDiagScale   = 0x0007FFFFu;
 
 // interrupt status bits
 constexpr uint32_t kIrqAdcMissing   = 1u << 0;
@@ -241,6 +252,7 @@ constexpr uint32_t kIrqFastRetrain  = 1u << 15;
 constexpr uint32_t kIrqFullRetrain  = 1u << 16;
 constexpr uint32_t kIrqAckIgnored   = 1u << 17;
 constexpr uint32_t kIrqRestart      = 1u << 18;
+constexpr uint32_t kIrqDiagDone     = 1u << 19;
 
 // per-pair counters, in register order
 enum PairCounter {
@@ -271,6 +283,8 @@ struct Events {
   bool    export_limit;
   bool    guard_fail;
   bool    restart;
+  bool    diag_done;
+  bool    diag_error;
 };
 
 struct TxEvents {
@@ -534,8 +548,130 @@ struct BusOp {
   bool     valid;
   bool     write;
   bool     apb;
+  bool     diag;
   uint32_t addr;
   uint32_t data;
+};
+
+// ============================================================================
+// Cable diagnostics
+// ============================================================================
+
+constexpr int kDiagSets        = 3;
+constexpr int kDiagSegments    = 8;
+constexpr int kDiagUnanswered  = 8;    // reads accepted and not answered
+constexpr int kDiagBuffer      = 2;    // request buffer of dk_ckpt
+constexpr int kDiagGaWait      = 17;   // GA answer to the first scanned read
+constexpr int kDiagWindowWait  = 3;    // last window answer to the first scanned read
+constexpr int kDiagResultWait  = 4;    // last scanned answer to the result cycle
+
+enum DiagClass {
+  kDiagNone = 0, kDiagClear, kDiagOpen, kDiagShort, kDiagHigh, kDiagLow, kDiagAborted
+};
+
+enum DiagRead { kReadGa = 0, kReadWindow, kReadScan };
+
+// one rate set: DIAG_WINDOW, DIAG_SCALE, DIAG_TH0 to DIAG_TH7
+struct DiagSet {
+  uint32_t window;
+  uint32_t scale;
+  uint32_t th[kDiagSegments];
+
+  int hyb_first() const { return int(window & 0x3F); }
+  int hyb_last() const { return int((window >> 8) & 0x3F); }
+  int skip() const { return int((window >> 16) & 0xFF); }
+  int cal() const { return int(int8_t(window >> 24)); }
+  uint32_t dist_scale() const { return scale & 0xFFFF; }
+  int seg_shift() const { return int((scale >> 16) & 7); }
+  uint32_t mismatch(int s) const { return th[s] & 0xFFFF; }
+  uint32_t fault(int s) const { return th[s] >> 16; }
+};
+
+struct DiagResult {
+  uint32_t result;   // DIAG_RESULT
+  uint32_t dist;
+  uint32_t peak;
+  uint32_t hyb;
+  uint32_t ga;
+};
+
+// an accepted read, until its answer reaches dk_diag
+struct DiagPending {
+  int  kind;
+  int  tap;
+  bool dropped;
+};
+
+// a read in the request buffer of dk_ckpt
+struct DiagBuffered {
+  uint32_t addr;
+};
+
+// the scan of one pair, from its GA answer to its result cycle
+struct DiagPair {
+  uint32_t ga;
+  uint32_t tm[kDiagSegments];
+  uint32_t tf[kDiagSegments];
+  int      hyb_tap;
+  int32_t  hyb_value;
+  int      origin;
+  int      first;
+  bool     in_run;
+  bool     run_over;
+  bool     found;
+  int      run_start;
+  int      peak_tap;
+  int32_t  peak_value;
+  bool     cut;
+};
+
+struct Diag {
+  // registers
+  uint32_t   ctrl;                 // PAIRS and POLARITY
+  DiagSet    set[kDiagSets];
+  uint16_t   err_cnt;
+  bool       aborted;
+  DiagResult result[kPairs];
+
+  // start pulse of this cycle, from a DIAG_CTRL write in the cycle before
+  bool start;
+  bool start_next;
+
+  // engine
+  bool     busy;                   // BUSY in this cycle
+  uint8_t  pairs;                  // selected at the start
+  bool     polarity;
+  DiagSet  cfg;                    // rate set taken at the start
+  int      pair;                   // pair in scan
+  int      kind;                   // next read to present
+  int      next_tap;
+  bool     issue_done;             // every read of the pair accepted
+  bool     present;                // read presented in this cycle
+  uint32_t present_addr;
+  int      present_kind;
+  int      present_tap;
+  bool     accepted;               // the read presented in this cycle was accepted
+  int64_t  ga_at;                  // cycle g
+  int64_t  scan_at;                // cycle b, -1 while unknown
+  int64_t  result_at;              // cycle e, -1 while unknown
+  DiagPair now;
+  std::deque<DiagPending> pending;
+  int      prev_mode;
+  bool     flush;                  // raised in the cycle after an abort cycle
+
+  // dk_ckpt side: request buffer, ready and answer registers
+  std::deque<DiagBuffered> buffer;
+  bool     ready;
+  bool     granted;                // the grant of the previous cycle was the diagnostic's
+  uint32_t granted_addr;
+  bool     rsp_valid;              // answer reaching dk_diag in this cycle
+  uint32_t rsp_data;
+  bool     rsp_next_valid;
+  uint32_t rsp_next_data;
+
+  // events reported in the next cycle
+  bool done_next;
+  bool error_next;
 };
 
 // ============================================================================
@@ -720,6 +856,9 @@ struct Model::State {
   Super super;
   Recov recov;
 
+  // cable diagnostics
+  Diag diag;
+
   // scratch
   Events events;
 
@@ -844,6 +983,22 @@ struct Model::State {
   int  imp_thresh() const { return imp_cfg & 0x3FF; }
   int  imp_hold() const { return (imp_cfg >> 16) & 0xFFFF; }
   int  loss_limit() const { return tim_limit > 4 ? 4 : int(tim_limit); }
+
+  // cable diagnostics
+  void     diag_reset();
+  void     diag_end();
+  void     diag_arbitrate(bool bus_taken);
+  void     diag_answer(uint32_t data);
+  bool     diag_abort() const;
+  void     diag_take(const DiagPending& read, uint32_t data);
+  void     diag_finish_pair();
+  void     diag_next_pair(int from);
+  void     diag_write_aborted(int from);
+  void     diag_present_next();
+  int      diag_pair_status() const;
+  bool     diag_reg_mapped(uint32_t offset) const;
+  uint32_t diag_reg_read(uint32_t offset) const;
+  void     diag_reg_write(uint32_t offset, uint32_t wdata, uint8_t strb);
 
   // recovery supervisor
   void     recov_reset();
