@@ -145,7 +145,8 @@ constexpr uint32_t kIrqFastRetrain    = 1u << 15;
 constexpr uint32_t kIrqFullRetrain    = 1u << 16;
 constexpr uint32_t kIrqAckIgnored     = 1u << 17;
 constexpr uint32_t kIrqRestart        = 1u << 18;
-constexpr uint32_t kIrqAll            = 0x7FFFF;
+constexpr uint32_t kIrqDiagDone       = 1u << 19;
+constexpr uint32_t kIrqAll            = 0xFFFFF;
 
 // ADAPT_CTRL training start and recovery enables
 constexpr uint32_t kPresetEn = 1u << 4;
@@ -189,6 +190,74 @@ constexpr uint32_t dfe_tap_word(int p, int k)     { return 0x400u * p + 0x300 + 
 constexpr uint32_t dfe_preset_word(int p, int k)  { return 0x400u * p + 0x340 + k; }
 constexpr uint32_t kPhaseWord = 0x1000;
 constexpr uint32_t kIntegWord = 0x1001;
+
+
+// ============================================================================
+// Cable diagnostics
+// ============================================================================
+
+constexpr uint16_t kDiagCtrl   = 0x0F0;
+constexpr uint16_t kDiagStatus = 0x0F4;
+constexpr uint16_t kDiagErrCnt = 0x0F8;
+
+constexpr uint32_t kDiagStart    = 1u << 0;
+constexpr uint32_t kDiagPolarity = 1u << 8;
+constexpr uint32_t diag_pairs(uint32_t mask) { return (mask & 0xFu) << 4; }
+
+constexpr uint32_t kDiagBusy    = 1u << 0;
+constexpr uint32_t kDiagAborted = 1u << 8;
+constexpr int diag_status_pair(uint32_t status) { return static_cast<int>((status >> 4) & 3u); }
+
+// result block of pair p
+constexpr uint16_t diag_result_base(int p) { return static_cast<uint16_t>(0x200 + 0x20 * p); }
+constexpr uint16_t kDiagResult = 0x00;
+constexpr uint16_t kDiagDist   = 0x04;
+constexpr uint16_t kDiagPeak   = 0x08;
+constexpr uint16_t kDiagHyb    = 0x0C;
+constexpr uint16_t kDiagGa     = 0x10;
+
+enum DiagClass { kClassNone = 0, kClassClear, kClassOpen, kClassShort, kClassHigh, kClassLow, kClassAborted };
+constexpr int diag_class(uint32_t result) { return static_cast<int>(result & 7u); }
+constexpr bool diag_cut(uint32_t result) { return (result >> 4) & 1u; }
+constexpr bool diag_tail(uint32_t result) { return (result >> 5) & 1u; }
+constexpr int diag_tap(uint32_t result) { return static_cast<int>((result >> 8) & 0xFFu); }
+constexpr int diag_hyb_tap(uint32_t result) { return static_cast<int>((result >> 16) & 0xFFu); }
+
+// rate set r (0 10G, 1 5G, 2 2.5G)
+constexpr uint16_t diag_set_base(int r) { return static_cast<uint16_t>(0x300 + 0x40 * r); }
+constexpr uint16_t kDiagWindow = 0x00;
+constexpr uint16_t kDiagScale  = 0x08;
+constexpr uint16_t kDiagTh0    = 0x10;
+
+constexpr uint32_t diag_window(int hyb_first, int hyb_last, int skip, int cal) {
+  return (static_cast<uint32_t>(hyb_first) & 0x3Fu) | ((static_cast<uint32_t>(hyb_last) & 0x3Fu) << 8) |
+         ((static_cast<uint32_t>(skip) & 0xFFu) << 16) | ((static_cast<uint32_t>(cal) & 0xFFu) << 24);
+}
+
+struct DiagSetting {
+  uint32_t window;
+  uint32_t scale;
+  uint32_t th[8];
+};
+
+// reset values of the rate sets, Interface Specification, section 16.3
+inline DiagSetting diag_reset(int rate) {
+  static const uint32_t kWindow[3] = {0x000E0E02, 0x00070D03, 0x00050B05};
+  static const uint32_t kScale[2][3] = {{0x00050CBE, 0x0005197B, 0x000532F7}, {0x00050CBE, 0x0004197B, 0x000432F7}};
+  static const uint16_t kTh[2][3][8][2] = {
+      {{{3097, 15487}, {2725, 13626}, {2257, 11283}, {1784, 8920}, {1359, 6793}, {1003, 5014}, {873, 4365}, {803, 4016}},
+       {{2609, 13043}, {2083, 10414}, {1520, 7599}, {1038, 5189}, {754, 3770}, {643, 3217}, {512, 2561}, {416, 2081}},
+       {{2079, 10395}, {1414, 7070}, {842, 4210}, {587, 2933}, {441, 2203}, {298, 1489}, {230, 1148}, {183, 917}}},
+      {{{3097, 15487}, {2725, 13626}, {2257, 11283}, {1784, 8920}, {1359, 6793}, {1003, 5014}, {873, 4365}, {803, 4016}},
+       {{2785, 13925}, {2609, 13043}, {2362, 11812}, {2083, 10414}, {1796, 8981}, {1520, 7599}, {1265, 6326}, {1148, 5739}},
+       {{2344, 11718}, {2079, 10395}, {1750, 8748}, {1414, 7070}, {1106, 5531}, {842, 4210}, {642, 3212}, {617, 3085}}}};
+  const int build = TB_AP_BUILD ? 1 : 0;
+  DiagSetting s{};
+  s.window = kWindow[rate];
+  s.scale  = kScale[build][rate];
+  for (int k = 0; k < 8; ++k) s.th[k] = (static_cast<uint32_t>(kTh[build][rate][k][1]) << 16) | kTh[build][rate][k][0];
+  return s;
+}
 
 }  // namespace tb::reg
 

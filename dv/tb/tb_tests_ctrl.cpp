@@ -88,8 +88,8 @@ static std::vector<RegInfo> spec_registers() {
       {reg::kImpCfg, 'W', 0x00400000, 0xFFFF03FF},    {reg::kTimLimit, 'W', 2, 0x7},
       {reg::kMseTarget, 'W', 0xD9A, 0xFFFFFF},        {reg::kCoefAddr, 'W', 0, 0x80001FFF},
       {reg::kCoefWdata, 'W', 0, 0xFFFFFFFF},          {reg::kCoefRdata, 'R', 0, 0xFFFFFFFF},
-      {reg::kCoefCmd, 'O', 0, 0x1},                   {reg::kIrqStatus, 'C', 0, 0x7FFFF},
-      {reg::kIrqEnable, 'W', 0, 0x7FFFF},              {reg::kUnderrunCnt, 'C', 0, 0xFFFF},
+      {reg::kCoefCmd, 'O', 0, 0x1},                   {reg::kIrqStatus, 'C', 0, 0xFFFFF},
+      {reg::kIrqEnable, 'W', 0, 0xFFFFF},              {reg::kUnderrunCnt, 'C', 0, 0xFFFF},
       {reg::kLoadErrCnt, 'C', 0, 0xFFFF},             {reg::kTimSatCnt, 'C', 0, 0xFFFF},
       {0x034, 'W', 0x00000000, 0x0000033F},           {0x038, 'W', 0x000D0C06, 0x001F1F1F},
       {0x03C, 'W', 0x00050B08, 0x001F1F1F},           {0x058, 'R', 0x000D0C06, 0x001F1F1F},
@@ -117,6 +117,27 @@ static std::vector<RegInfo> spec_registers() {
     r.push_back({static_cast<uint16_t>(base + reg::kPhase), 'R', 0, 0x3FF});
     r.push_back({static_cast<uint16_t>(base + 0x30), 'C', 0, 0xFFFF});
     r.push_back({static_cast<uint16_t>(base + 0x34), 'R', 0, 0xFFFFFF});
+  }
+
+  // cable diagnostics, Interface Specification, section 16.3
+  r.push_back({reg::kDiagCtrl, 'W', 0, 0x1F0});
+  r.push_back({reg::kDiagStatus, 'R', 0, 0x131});
+  r.push_back({reg::kDiagErrCnt, 'C', 0, 0xFFFF});
+  for (int p = 0; p < kPairs; ++p) {
+    const uint16_t base = reg::diag_result_base(p);
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagResult), 'R', 0, 0x00FFFF37});
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagDist), 'R', 0, 0xFFFF});
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagPeak), 'R', 0, 0xFFFFFFFF});
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagHyb), 'R', 0, 0xFFFFFFFF});
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagGa), 'R', 0, 0xFFFFFF});
+  }
+  for (int rate = 0; rate < 3; ++rate) {
+    const reg::DiagSetting set = reg::diag_reset(rate);
+    const uint16_t base = reg::diag_set_base(rate);
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagWindow), 'W', set.window, 0xFFFF3F3F});
+    r.push_back({static_cast<uint16_t>(base + reg::kDiagScale), 'W', set.scale, 0x0007FFFF});
+    for (int s = 0; s < 8; ++s)
+      r.push_back({static_cast<uint16_t>(base + reg::kDiagTh0 + 4 * s), 'W', set.th[s], 0xFFFFFFFF});
   }
   return r;
 }

@@ -119,6 +119,12 @@ def test_list(long_run=False):
         add(name, seed=16, timeout=600)
         add(name + "_ap", build="ap", seed=16, timeout=600)
 
+    # cable diagnostics, control
+    for name in ("diag_abort_rate", "diag_abort_mode", "diag_abort_rollback", "diag_start_rollback", "diag_start_busy",
+                 "diag_apb_collision", "diag_snapshot_collision", "diag_reset_midscan"):
+        add(name, seed=41, timeout=600)
+        add(name + "_ap", build="ap", seed=41, timeout=600)
+
     # committed writes in the cycle of an equalizer initialization, a timing loop update or a load word
     for name in ("init_bus_collision", "timing_bus_collision", "thp_bus_load_collision"):
         add(name, seed=25)
