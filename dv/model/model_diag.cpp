@@ -93,7 +93,7 @@ void Model::State::diag_reset() {
   d.flush        = false;
 
   d.buffer.clear();
-  d.ready         = true;
+  d.ready         = false;
   d.granted       = false;
   d.granted_addr  = 0;
   d.rsp_valid     = false;
@@ -181,7 +181,7 @@ void Model::State::diag_reg_write(uint32_t offset, uint32_t wdata, uint8_t strb)
 // and the oldest buffered read is granted when no other request is.
 void Model::State::diag_arbitrate(bool bus_taken) {
   Diag& d = diag;
-  const bool accept = d.present && d.ready;
+  const bool accept = d.present && d.ready && !d.flush;
 
   // the flush drops the buffered reads and the answers still on their way
   if (d.flush) {

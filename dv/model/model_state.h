@@ -560,7 +560,7 @@ struct BusOp {
 constexpr int kDiagSets        = 3;
 constexpr int kDiagSegments    = 8;
 constexpr int kDiagUnanswered  = 8;    // reads accepted and not answered
-constexpr int kDiagBuffer      = 2;    // request buffer of dk_ckpt
+constexpr int kDiagBuffer      = 2;    // request buffer of dk_ckpt, ready low out of reset
 constexpr int kDiagGaWait      = 17;   // GA answer to the first scanned read
 constexpr int kDiagWindowWait  = 3;    // last window answer to the first scanned read
 constexpr int kDiagResultWait  = 4;    // last scanned answer to the result cycle

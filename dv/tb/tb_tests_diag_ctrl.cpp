@@ -95,6 +95,34 @@ DiagExpect expected_result(const EchoVector& fe, uint32_t ga, const reg::DiagSet
 }
 
 // ============================================================================
+// Cycles of a scan
+// ============================================================================
+
+// One pair on a bus free for the diagnostic, counted from the start cycle u
+// (Interface Specification, sections 14.1 and 16.4). A read presented in c
+// is taken in c and answered in c + 5. The GA read is presented in u + 1 and
+// the window reads after it, one per cycle.
+struct ScanCycles {
+  int first;         // first scanned tap f
+  uint64_t scan;     // b - u
+  uint64_t result;   // e - u
+};
+
+ScanCycles one_pair_cycles(const reg::DiagSetting& set, int hyb) {
+  const int hyb_first = static_cast<int>(set.window & 0x3F);
+  const int hyb_last = std::max(hyb_first, static_cast<int>((set.window >> 8) & 0x3F));
+  const int skip = static_cast<int>((set.window >> 16) & 0xFF);
+  const int cal = static_cast<int8_t>(static_cast<uint8_t>(set.window >> 24));
+  const uint64_t ga_answer = 1 + 5;
+  const uint64_t window_answer = 1 + static_cast<uint64_t>(hyb_last - hyb_first + 1) + 5;
+  ScanCycles c;
+  c.first = std::max(0, hyb + cal + skip);
+  c.scan = std::max(window_answer + 3, ga_answer + 17);
+  c.result = c.first > kEchoTaps - 1 ? c.scan : c.scan + static_cast<uint64_t>(kEchoTaps - 1 - c.first) + 5 + 4;
+  return c;
+}
+
+// ============================================================================
 // Bench helpers
 // ============================================================================
 
@@ -434,6 +462,8 @@ static void abort_mode(Bench& b) {
   b.check(w.rises.size() == 1, "no DIAG_DONE after a scan in QUIET");
   const uint64_t length = w.rises[0] - kEndToIrq - one;
   b.figure("one_pair_scan", static_cast<double>(length), "cycles");
+  const uint64_t stated = one_pair_cycles(reg::diag_reset(diag_rate_set(b)), 8).result;
+  b.check(length == stated, "one-pair scan ended in u + " + std::to_string(length) + ", expected u + " + std::to_string(stated));
   w.clear();
 
   // start in the abort cycle, BUSY clear
@@ -537,6 +567,8 @@ static void start_busy(Bench& b) {
   b.check(w.rises.size() == 1, "no DIAG_DONE after a one-pair scan");
   const uint64_t length = w.rises[0] - kEndToIrq - first;
   b.figure("one_pair_scan", static_cast<double>(length), "cycles");
+  const uint64_t stated = one_pair_cycles(reg::diag_reset(diag_rate_set(b)), 8).result;
+  b.check(length == stated, "one-pair scan ended in u + " + std::to_string(length) + ", expected u + " + std::to_string(stated));
   const DiagExpect old_result = expected_now(b, taps, 3);
   w.clear();
 
@@ -717,6 +749,15 @@ static void apb_collision(Bench& b) {
     }
   }
   b.figure("commit_offset_old_value", switch_at, "cycles");
+
+  // The peak read is taken in A = u + b + (m - f) and reads the word in
+  // A + 3. The COMMIT access set up in u + x lands at the end of u + x + 5,
+  // and its bus cycle granted in u + x + 3 delays the peak read by one when
+  // it comes no later than the peak read's own grant. The old value is read
+  // from x = A - u - 1 on.
+  const ScanCycles cycles = one_pair_cycles(reg::diag_reset(diag_rate_set(b)), 8);
+  const int stated = static_cast<int>(cycles.scan) + (peak - cycles.first) - 1;
+  b.check(switch_at == stated, "old value read from offset " + std::to_string(switch_at) + ", expected " + std::to_string(stated));
 }
 
 TB_TEST(diag_apb_collision) { apb_collision(b); }

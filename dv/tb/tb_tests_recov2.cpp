@@ -1111,7 +1111,7 @@ static void regs_run(Bench& b) {
   b.write(reg::kRecCeil, 0x11EC);
 
   // unmapped words beside the new registers
-  for (uint16_t addr : {0x06C, 0x0EC, 0x0F0, 0x0FC, 0x138, 0x13C, 0x178, 0x1FC}) {
+  for (uint16_t addr : {0x06C, 0x0EC, 0x0FC, 0x138, 0x13C, 0x178, 0x1FC, 0x214}) {
     b.check(b.apb(false, addr, 0).error, "read of unmapped " + hex(addr) + " without PSLVERR");
     b.check(b.apb(true, addr, 0xFFFFFFFF).error, "write of unmapped " + hex(addr) + " without PSLVERR");
   }

@@ -339,7 +339,7 @@ static void regs_new(Bench& b) {
 
   // interrupt bits 8 to 17
   b.write(reg::kIrqEnable, 0xFFFFFFFF);
-  b.expect_read(reg::kIrqEnable, 0x7FFFF, "IRQ_ENABLE written with ones");
+  b.expect_read(reg::kIrqEnable, reg::kIrqAll, "IRQ_ENABLE written with ones");
   b.write(reg::kIrqEnable, 0);
 
   // shadowed step sizes: the live copies change at the commit strobe
