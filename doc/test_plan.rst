@@ -162,7 +162,12 @@ own tests.
    * - ``test-model``
      - Hand-computed checks of the model alone: first FFE and DFE updates,
        the canceller block schedule, and convergence of the echo, FFE and
-       adjoint paths on small cases.
+       adjoint paths on small cases. Four constructed echo tap vectors give
+       a diagnostic result of every flag, a tie in the hybrid window and in
+       the run, a scaled gain, a negative origin and a saturated distance,
+       worked out by hand, and twelve random vectors are checked against a
+       separate whole-vector search of the rules of the Interface
+       Specification, section 16.2.
    * - ``adapt_<length>m_<rate>``
      - Training through QUIET, TRAIN (presets, TDFE, FFE anneal, export into
        the link partner's precoder) and DATA on each channel model, rate and
@@ -436,6 +441,64 @@ own tests.
        tap. The tap always reads back the bus value. A word taken after the
        landing is a duplicate and raises ``LOAD_ERR_CNT`` by one, and a word
        taken in or before the landing cycle raises nothing.
+   * - ``diag_abort_rate``
+     - A scan of four pairs at the fastest rate is aborted by a rate change
+       while pair 2 is scanned. Pairs 0 and 1 hold the result computed from
+       the loaded taps, pairs 2 and 3 read aborted, ``ABORTED`` is set and
+       ``irq_o`` rises with ``DIAG_DONE`` three cycles after the flush cycle.
+       A refused rate code in mid-scan aborts nothing. A scan at 2.5G then
+       uses the 2.5G settings, and a start whose start cycle is the flush
+       cycle of the change back aborts its pairs at once.
+   * - ``diag_abort_mode``
+     - The same abort by a change to QUIET. A scan in the unchanged mode ends
+       normally, and a one-pair scan ends in the result cycle that sections
+       14.1 and 16.4 give for a free bus (``u + 265`` at 10G, ``u + 144`` at
+       5G in the ap build). A start in the cycle of a mode change aborts the
+       selected pairs with ``BUSY`` clear, and with ``BUSY`` set it counts
+       one ``DIAG_ERR_CNT`` and aborts the running scan. An abort in the
+       result cycle of pair 2 keeps its result and aborts pair 3, and one in
+       the result cycle of the last pair lets the scan finish.
+   * - ``diag_abort_rollback``
+     - On a 30 m DATA link with the recovery enabled and a VALID bank, the
+       divergence is placed so that the ``rb_start`` falls in mid-scan: the
+       pair finished before reads its result, the others read aborted, and
+       ``DIAG_DONE`` reaches ``irq_o`` three cycles after the ``rb_start``.
+       A second scan started during the rollback gets the bus only after the
+       rollback's last write and reads the restored taps. The restored
+       timing offsets of pairs 0 and 3 show on ``phase_o`` in the exact
+       cycles of section 14.6, so the rollback is not delayed.
+   * - ``diag_start_rollback``
+     - A start whose start cycle is the ``rb_start`` cycle: every selected
+       pair reads aborted, ``BUSY`` is never set, nothing is counted as an
+       error, and the rollback restores ``OF[3]`` in its own cycle.
+   * - ``diag_start_busy``
+     - A start while ``BUSY`` is set is ignored and counted, ``DIAG_CTRL``
+       takes its fields, and the running scan ends with its own pairs and
+       polarity. With the measured one-pair scan length checked against
+       sections 14.1 and 16.4, a result read set up in the result cycle
+       returns the old value and one set up in the next cycle the new value,
+       ``DIAG_STATUS`` shows ``BUSY`` and the pair in the result cycle and is
+       clear in the next, a start in the last result cycle is an error and
+       a start in the next cycle is taken. ``DIAG_ERR_CNT`` keeps its count
+       without ``pstrb_i[0]`` and clears on a write.
+   * - ``diag_apb_collision``
+     - ``COEF_CMD`` reads during a four-pair scan each complete after four
+       wait cycles with the right word. Committed writes to a pair ahead of
+       the scan show in its result, and to a pair behind it do not. A
+       committed write to the reflection peak of a one-pair scan, swept over
+       the scan, switches the result once from the new to the old tap, at
+       the offset that sections 8.1, 9.3 and 14.1 give.
+   * - ``diag_snapshot_collision``
+     - A scan started while a snapshot runs ends after it. ``CKPT_STATUS``,
+       read every other cycle, shows the snapshot running for its ``W + 4``
+       cycles, ``SNAP_DONE_CNT`` is 1 and nothing is abandoned, and the
+       results match the loaded taps.
+   * - ``diag_reset_midscan``
+     - A block reset in mid-scan clears every result, ``DIAG_STATUS``,
+       ``DIAG_CTRL``, ``DIAG_ERR_CNT`` and ``DIAG_DONE``, and no event
+       follows. A result read and, after a second reset, a start set up in
+       the first cycle out of reset are taken, the start scanning the
+       cleared taps to no reflection on every pair.
    * - ``super_*`` (unit)
      - Every row of the recovery state table, every exit and its commands,
        the priorities at one strobe, the reference and margin limits, snapshot
