@@ -348,3 +348,21 @@ weaknesses found by probes and by reasoning.
      - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
        cycle model of the unit's ports (shadow set, load stream, events), which
        duplicates part of the block model.
+   * - Snapshot cycles in the diagnostic tests
+     - ``diag_snapshot_collision`` reads ``CKPT_STATUS`` every other cycle,
+       so its own check places the end of the snapshot within two cycles. A
+       snapshot delayed by one cycle is caught there only by the comparison
+       of every read with the model.
+   * - Limit of unanswered diagnostic reads
+     - The limit of eight accepted and unanswered reads (Interface
+       Specification, section 16.4) cannot be reached. With the two-entry
+       buffer and the answer four cycles after the grant (section 14.1), at
+       most six reads are accepted and unanswered at the end of a cycle, so
+       no test can tell a design that ignores the limit from one that keeps
+       it.
+   * - Diagnostic cases not tested
+     - The specification does not say whether a start taken in an abort
+       cycle with no pair selected sets ``ABORTED``, and the model sets it.
+       A ``diag_done`` reported in a flush cycle, after a scan that ends in
+       the cycle before it, is counted by the model because section 9.5
+       lists no exception. Neither case is run by a test.
