@@ -1013,4 +1013,137 @@ static void start_rollback(Bench& b) {
 TB_TEST(diag_start_rollback) { start_rollback(b); }
 TB_TEST(diag_start_rollback_ap) { start_rollback(b); }
 
+// ============================================================================
+// Random settings, taps, gains and interruptions
+// ============================================================================
+
+// Every scan draws new rate sets, gains, taps, pairs and polarity, and some
+// scans meet a start while busy, window reads, a mode change, a rate change
+// or a reset. An uninterrupted scan must give the result of the rules of
+// section 16.2 on every selected pair. An interrupted one must show a run of
+// selected pairs with their results followed by aborted pairs, and every
+// output is compared with the model in every cycle.
+static void diag_random(Bench& b) {
+  const std::vector<int> rates = kApBuild ? std::vector<int>{k5G, k2G5} : std::vector<int>{k10G, k5G, k2G5};
+  bring_up(b, single_clock_rate());
+  auto draw = [&](uint32_t n) { return static_cast<uint32_t>(b.rng() % n); };
+
+  EchoSet taps;
+  for (auto& v : taps) v.assign(kEchoTaps, 0);
+  std::array<uint32_t, kPairs> ga;
+  ga.fill(kGaReset);
+  std::array<reg::DiagSetting, 3> sets = {reg::diag_reset(0), reg::diag_reset(1), reg::diag_reset(2)};
+  int mode = kOff;
+  int counted_errors = 0;
+  int scans = 0;
+  int interrupted = 0;
+  int reflections = 0;
+
+  for (int round = 0; round < 24; ++round) {
+    // rate set of the current rate
+    reg::DiagSetting& set = sets[diag_rate_set(b)];
+    const int cal = draw(6) == 0 ? static_cast<int>(draw(256)) - 128 : static_cast<int>(draw(17)) - 8;
+    const int skip = draw(6) == 0 ? 180 + static_cast<int>(draw(76)) : static_cast<int>(draw(40));
+    set.window = reg::diag_window(static_cast<int>(draw(20)), static_cast<int>(draw(32)), skip, cal);
+    set.scale = (draw(8) << 16) | draw(65536);
+    for (int k = 0; k < 8; ++k) {
+      const uint32_t mismatch = 200 + draw(6000);
+      set.th[k] = (std::min<uint32_t>(65535, mismatch * (2 + draw(7))) << 16) | mismatch;
+    }
+    const uint16_t base = reg::diag_set_base(diag_rate_set(b));
+    b.write(base + reg::kDiagWindow, set.window);
+    b.write(base + reg::kDiagScale, set.scale);
+    for (int k = 0; k < 8; ++k) b.write(static_cast<uint16_t>(base + reg::kDiagTh0 + 4 * k), set.th[k]);
+
+    // gains and taps
+    for (int p = 0; p < kPairs; ++p) {
+      if (draw(2)) {
+        ga[p] = 0x020000 + draw(0x3E0000);
+        b.coef_write(reg::agc_word(p), ga[p]);
+      }
+      const EchoVector before = taps[p];
+      for (int i = 0; i < 12; ++i) {
+        const int k = draw(3) == 0 ? static_cast<int>(draw(32)) : static_cast<int>(draw(kEchoTaps));
+        const uint32_t kind = draw(4);
+        const int32_t range = kind == 0 ? 131071 : (kind == 1 ? 30000 : 8000);
+        taps[p][k] = static_cast<int32_t>(draw(2 * static_cast<uint32_t>(range) + 1)) - range;
+      }
+      load_taps(b, p, taps[p], &before);
+    }
+
+    // scan and its interruption
+    const uint32_t pairs = draw(8) == 0 ? 0 : 1 + draw(15);
+    const bool polarity = draw(2);
+    const reg::DiagSetting used = set;
+    start_scan(b, pairs, polarity);
+    ++scans;
+    const uint32_t event = draw(10);
+
+    // A second start two cycles on meets a running scan unless no pair is
+    // selected, because a pair takes more than 20 cycles. It repeats the
+    // fields, so a start that is taken scans the same.
+    if (event == 0) {
+      start_scan(b, pairs, polarity);
+      if (pairs != 0) ++counted_errors;
+    }
+    b.run(draw(300));
+    bool reset = false;
+    if (event == 1) {
+      for (int i = 0; i < 4; ++i) b.coef_read(reg::next_word(static_cast<int>(draw(kPairs)), static_cast<int>(draw(3)), static_cast<int>(draw(kNextTaps))));
+    } else if (event == 2) {
+      mode = mode == kTrain ? kOff : mode + 1;
+      b.set_mode(mode);
+      ++interrupted;
+    } else if (event == 3) {
+      int next = rates[draw(static_cast<uint32_t>(rates.size()))];
+      if (next == b.rate()) next = rates[(std::find(rates.begin(), rates.end(), next) - rates.begin() + 1) % rates.size()];
+      change_rate(b, next);
+      ++interrupted;
+    } else if (event == 4) {
+      b.in.rst_n = false;
+      b.run(1 + draw(3));
+      b.in.rst_n = true;
+      b.wait_out_of_reset();
+      for (auto& v : taps) v.assign(kEchoTaps, 0);
+      ga.fill(kGaReset);
+      sets = {reg::diag_reset(0), reg::diag_reset(1), reg::diag_reset(2)};
+      mode = kOff;
+      b.set_mode(kOff);
+      counted_errors = 0;
+      reset = true;
+      ++interrupted;
+    }
+    if (reset) {
+      for (int p = 0; p < kPairs; ++p) expect_result(b, p, DiagExpect{}, "after a reset");
+      continue;
+    }
+    const uint32_t status = wait_idle(b, 4 * 4 * kSnapWords, "random scan");
+
+    // results: selected pairs finished in order, then aborted ones
+    bool cut = false;
+    for (int p = 0; p < kPairs; ++p) {
+      if (!((pairs >> p) & 1u)) continue;
+      const DiagExpect e = expected_result(taps[p], ga[p], used, polarity);
+      const uint32_t seen = b.read(static_cast<uint16_t>(reg::diag_result_base(p) + reg::kDiagResult));
+      if (reg::diag_class(seen) == reg::kClassAborted) {
+        cut = true;
+        expect_result(b, p, kAborted, "random scan, aborted pair");
+        continue;
+      }
+      b.check(!cut, "random scan round " + std::to_string(round) + ": pair " + std::to_string(p) + " finished after an aborted pair");
+      expect_result(b, p, e, "random scan round " + std::to_string(round));
+      if (reg::diag_class(e.result) >= reg::kClassOpen) ++reflections;
+    }
+    b.check(cut == ((status & reg::kDiagAborted) != 0), "ABORTED disagrees with the aborted pairs");
+    b.check(!cut || event == 2 || event == 3, "scan aborted with no abort cause");
+    b.check(read_counter(b, reg::kDiagErrCnt) == static_cast<uint32_t>(counted_errors), "DIAG_ERR_CNT after a start while busy");
+  }
+  b.figure("scans", scans, "");
+  b.figure("interrupted", interrupted, "");
+  b.figure("pairs_with_a_reflection", reflections, "");
+}
+
+TB_TEST(diag_random) { diag_random(b); }
+TB_TEST(diag_random_ap) { diag_random(b); }
+
 }  // namespace tb
