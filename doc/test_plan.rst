@@ -499,6 +499,14 @@ own tests.
        follows. A result read and, after a second reset, a start set up in
        the first cycle out of reset are taken, the start scanning the
        cleared taps to no reflection on every pair.
+   * - ``diag_random``
+     - Twenty-four scans, each with new rate settings (including negative
+       and large origins, a first tap beyond the last and every segment
+       shift), gains, echo taps, pairs and polarity. Some meet a second
+       start, window reads, a mode change, a rate change or a reset. An
+       uninterrupted scan gives the result of the rules of section 16.2 on
+       every selected pair, an interrupted one shows finished pairs followed
+       by aborted ones, and ``DIAG_ERR_CNT`` counts the second starts.
    * - ``super_*`` (unit)
      - Every row of the recovery state table, every exit and its commands,
        the priorities at one strobe, the reference and margin limits, snapshot
