@@ -170,7 +170,7 @@ uint64_t start_scan(Bench& b, uint32_t pairs, bool polarity = false) {
 }
 
 // The read set up in the start cycle still shows BUSY clear, so the poll
-// begins one cycle later.
+// begins one cycle later. Two more cycles let DIAG_DONE reach irq_o.
 uint32_t wait_idle(Bench& b, uint64_t limit, const std::string& what) {
   b.step();
   const uint64_t end = b.cycle + limit;
