@@ -461,7 +461,7 @@ own tests.
    * - ``diag_abort_mode``
      - The same abort by a change to QUIET. A scan in the unchanged mode ends
        normally, and a one-pair scan ends in the result cycle that sections
-       14.1 and 16.4 give for a free bus (``u + 265`` at 10G, ``u + 144`` at
+       14.1 and 16.4 give for a free bus (``u + 264`` at 10G, ``u + 143`` at
        5G in the ap build). A start in the cycle of a mode change aborts the
        selected pairs with ``BUSY`` clear, and with ``BUSY`` set it counts
        one ``DIAG_ERR_CNT`` and aborts the running scan. An abort in the

@@ -1926,8 +1926,10 @@ DiagExpect diag_reference(const std::vector<int32_t>& fe, uint32_t ga, uint32_t 
   return r;
 }
 
-// Full build at 10G with the reset 10G set unless written. The values of the
-// four constructed cases are worked out by hand:
+// Full build at 10G, the 10G set written with window 2 to 14, skip 14,
+// MISMATCH / FAULT 3097 / 15487, 2725 / 13626 and 803 / 4016 in segments 0, 1
+// and 7, and the reset scale. The values of the constructed cases are worked
+// out by hand:
 //   pair 1, GA 0x0C0000 (G 0.75): Tm[1] = 2044, Tf[1] = 10220. The run is
 //     taps 60 to 63, taps 61 and 62 tie at 10220 so m = 61, not above Tf:
 //     low impedance, d = 53, DIST = (53 * 3262 + 128) >> 8 = 675.
@@ -1942,6 +1944,12 @@ DiagExpect diag_reference(const std::vector<int32_t>& fe, uint32_t ga, uint32_t 
 void check_diag_arithmetic() {
   Driver d(0);
   std::mt19937 rng(11);
+
+  // the 10G set of the cases above
+  d.access(true, kDiagWindow, 0x000E0E02u);
+  d.access(true, kDiagTh0, (15487u << 16) | 3097u);
+  d.access(true, kDiagTh0 + 4, (13626u << 16) | 2725u);
+  d.access(true, kDiagTh0 + 28, (4016u << 16) | 803u);
 
   // pair 1 and pair 0
   coef_write(d, 0x400u + 0x240u, 0x0C0000u);
