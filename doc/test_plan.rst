@@ -466,7 +466,9 @@ own tests.
        selected pairs with ``BUSY`` clear, and with ``BUSY`` set it counts
        one ``DIAG_ERR_CNT`` and aborts the running scan. An abort in the
        result cycle of pair 2 keeps its result and aborts pair 3, and one in
-       the result cycle of the last pair lets the scan finish.
+       the result cycle of the last pair lets the scan finish. A start with no
+       pair in an abort cycle raises ``DIAG_DONE`` and leaves ``ABORTED``
+       clear.
    * - ``diag_abort_rollback``
      - On a 30 m DATA link with the recovery enabled and a VALID bank, the
        divergence is placed so that the ``rb_start`` falls in mid-scan: the

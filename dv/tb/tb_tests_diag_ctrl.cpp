@@ -528,6 +528,30 @@ static void abort_mode(Bench& b) {
   w.at = nullptr;
   expect_status(b, 0, "abort in the last result cycle");
   expect_result(b, 3, expected_now(b, taps, 3), "abort in the last result cycle");
+  w.clear();
+
+  // a start with no pair in an abort cycle writes no pair aborted, so it
+  // clears the ABORTED left by the scan before and does not set it
+  next_mode = kTrain;
+  const uint64_t cut = b.cycle + 2;
+  abort_in(cut + 40);
+  b.check(start_scan(b, 0x1) == cut, "APB write timing");
+  expect_done_at(b, w, cut + 40 + kEndToIrq, "abort of pair 0");
+  w.at = nullptr;
+  expect_status(b, reg::kDiagAborted, "abort of pair 0");
+  w.clear();
+  access = b.cycle + 1;
+  w.at = [&](Bench& x) {
+    if (x.cycle == access) x.set_mode(kQuiet);
+  };
+  const uint64_t empty = start_scan(b, 0);
+  w.at = nullptr;
+  b.check(empty == access + 1, "APB write timing");
+  expect_done_at(b, w, empty + kEndToIrq, "start with no pair in the abort cycle");
+  expect_status(b, 0, "start with no pair in the abort cycle");
+  for (int p = 1; p < kPairs; ++p) b.check(reg::diag_class(b.read(reg::diag_result_base(p) + reg::kDiagResult)) != reg::kClassNone,
+                                           "a pair lost its result to a start with no pair");
+  expect_result(b, 0, kAborted, "start with no pair in the abort cycle");
 }
 
 TB_TEST(diag_abort_mode) { abort_mode(b); }
