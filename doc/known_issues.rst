@@ -388,3 +388,19 @@ weaknesses found by probes and by reasoning.
        reflection or none. With the reset windows this needs a fault within
        about 0.8 m at 10G, 1.3 m at 5G and 1.5 m at 2.5G of the hybrid peak,
        all nearer than the first scanned tap. Not tested.
+   * - Snapshot cycles in the diagnostic tests
+     - ``diag_snapshot_collision`` reads ``CKPT_STATUS`` every other cycle,
+       so its own check places the end of the snapshot within two cycles. A
+       snapshot delayed by one cycle is caught there only by the comparison
+       of every read with the model.
+   * - Limit of unanswered diagnostic reads
+     - The limit of eight accepted and unanswered reads (Interface
+       Specification, section 16.4) cannot be reached. With the two-entry
+       buffer and the answer four cycles after the grant (section 14.1), at
+       most six reads are accepted and unanswered at the end of a cycle, so
+       no test can tell a design that ignores the limit from one that keeps
+       it.
+   * - Diagnostic case not tested
+     - A ``diag_done`` reported in a flush cycle, after a scan that ends in
+       the cycle before it, is counted by the model because section 9.5
+       lists no exception. No test runs the case.
