@@ -2,6 +2,8 @@
 # common.py : channel case files and shared signal helpers
 # ============================================================================
 
+import os
+
 import numpy as np
 
 # ============================================================================
@@ -53,6 +55,7 @@ class Case:
         self.thp = {p: np.zeros(THP_TAPS, dtype=np.int64) for p in range(PAIRS)}
         self.delay = {}
         self.snr_ref = {}
+        self.faults = []
 
     # filter bits of the stored words
     def echo_taps(self, pair, count=256):
@@ -70,15 +73,29 @@ class Case:
                         dtype=np.int64)
 
 
-def read_case(path):
-    case = Case()
+class FaultEntry:
+    def __init__(self, field):
+        self.pair = int(field[1])
+        self.label = field[2]
+        self.distance = float(field[3])
+        self.round_trip = float(field[4])
+        self.ohms = float(field[5]) if len(field) > 5 else None
+        self.length = float(field[6]) if len(field) > 6 else None
+
+
+def read_case(path, case=None):
+    case = case or Case()
     with open(path) as handle:
         for line in handle:
             field = line.split()
             if not field or field[0].startswith("#"):
                 continue
             key = field[0]
-            if key == "osr":
+            if key == "base":
+                read_case(os.path.join(os.path.dirname(path), field[1]), case)
+            elif key == "fault":
+                case.faults.append(FaultEntry(field))
+            elif key == "osr":
                 case.osr = int(field[1])
             elif key == "lead":
                 case.lead = int(field[1])

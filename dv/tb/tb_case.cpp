@@ -6,6 +6,7 @@
 
 #include "tb_bench.h"
 
+#include <cmath>
 #include <cstdlib>
 #include <fstream>
 #include <sstream>
@@ -36,7 +37,26 @@ bool CaseFile::load(const std::string& file, std::string& error) {
     std::istringstream in(line);
     std::string key;
     if (!(in >> key) || key[0] == '#') continue;
-    if (key == "osr") {
+    if (key == "base") {
+      // A fault case holds only its own echo and takes the rest from its base.
+      std::string name;
+      in >> name;
+      const size_t slash = file.find_last_of('/');
+      const std::string dir = slash == std::string::npos ? std::string() : file.substr(0, slash + 1);
+      CaseFile base;
+      if (!base.load(dir + name, error)) return false;
+      const std::string own = path;
+      *this = base;
+      path = own;
+      lead = static_cast<int>(std::lround(-base.channel.echo[0].t0 * base.channel.osr));
+      have_snr = have_delay = true;
+    } else if (key == "fault") {
+      CaseFault f;
+      in >> f.pair >> f.label >> f.metres >> f.round_trip;
+      if (f.label != "open" && f.label != "short") in >> f.ohms >> f.length;
+      if (f.pair < 0 || f.pair >= kPairs) break;
+      faults.push_back(f);
+    } else if (key == "osr") {
       in >> channel.osr;
     } else if (key == "lead") {
       in >> lead;

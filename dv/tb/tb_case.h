@@ -16,6 +16,16 @@
 
 namespace tb {
 
+// A cable fault of a generated case, at its true position along the pair
+struct CaseFault {
+  int pair = 0;
+  std::string label;                           // open, short, high or low
+  double metres = 0.0;
+  double round_trip = 0.0;                     // symbols
+  double ohms = 0.0;                           // sections only
+  double length = 0.0;
+};
+
 struct CaseFile {
   std::string path;
   Channel channel;
@@ -24,6 +34,7 @@ struct CaseFile {
   std::array<int, kPairs> delay{};             // symbols from partner symbol to decision
   std::array<double, kPairs> snr_clean{};      // reference slicer SNR, dB
   std::array<double, kPairs> snr_noisy{};
+  std::vector<CaseFault> faults;
 
   bool load(const std::string& file, std::string& error);
 };

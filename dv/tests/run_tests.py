@@ -160,6 +160,15 @@ def test_list(long_run=False):
     for name in ("budget", "drift"):
         for rate in ("10g", "2g5"):
             add(f"train_slave_{name}_{rate}", seed=34, timeout=1200)
+
+    # cable diagnostics, measurement
+    for name in ("diag_10g_a", "diag_10g_b", "diag_5g_a", "diag_5g_b", "diag_2g5_a", "diag_2g5_b",
+                 "diag_normal_30m_10g", "diag_normal_55m_5g", "diag_normal_100m_5g", "diag_normal_100m_2g5",
+                 "diag_live_10g"):
+        add(name, seed=41)
+    for name in ("diag_5g_a_ap", "diag_5g_b_ap", "diag_2g5_a_ap", "diag_2g5_b_ap", "diag_normal_55m_2g5_ap",
+                 "diag_normal_100m_5g_ap", "diag_live_5g_ap"):
+        add(name, build="ap", seed=41)
     return tests
 
 

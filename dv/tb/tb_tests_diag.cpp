@@ -1,0 +1,437 @@
+// ============================================================================
+// tb_tests_diag.cpp : cable diagnostic measurements on faulted channels
+// ============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "dk_regs.h"
+#include "tb_regmap.h"
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+// ============================================================================
+// Diagnostic registers
+// ============================================================================
+
+constexpr uint16_t kDiagCtrl   = 0x0F0;
+constexpr uint16_t kDiagStatus = 0x0F4;
+
+constexpr uint16_t diag_result(int p) { return static_cast<uint16_t>(0x200 + 0x20 * p); }
+constexpr uint16_t diag_window(int r) { return static_cast<uint16_t>(0x300 + 0x40 * r); }
+constexpr uint16_t diag_scale(int r) { return static_cast<uint16_t>(0x308 + 0x40 * r); }
+constexpr uint16_t diag_threshold(int r, int s) { return static_cast<uint16_t>(0x310 + 0x40 * r + 4 * s); }
+
+constexpr uint32_t kDiagStart   = 1u << 0;
+constexpr uint32_t kDiagBusy    = 1u << 0;
+constexpr uint32_t kDiagAborted = 1u << 8;
+constexpr uint32_t kIrqDiagDone = 1u << 19;
+
+enum DiagClass { kNone = 0, kNoReflection = 1, kOpen = 2, kShort = 3, kHigh = 4, kLow = 5, kAborted = 6 };
+
+const char* class_name(int code) {
+  static const char* names[] = {"none", "no reflection", "open", "short", "high impedance", "low impedance",
+                                "aborted", "code 7"};
+  return names[code & 7];
+}
+
+int class_of(const std::string& label) {
+  if (label == "open") return kOpen;
+  if (label == "short") return kShort;
+  if (label == "high") return kHigh;
+  return kLow;
+}
+
+// ============================================================================
+// Reset settings per rate and build
+// ============================================================================
+
+struct RateSet {
+  uint32_t window;
+  uint32_t scale;
+  std::array<std::array<uint32_t, 2>, 8> limits;   // MISMATCH, FAULT
+};
+
+const RateSet& reset_set(int rate) {
+  static const RateSet k10g = {0x000E0E02, 0x00050CBE,
+                               {{{3097, 15487}, {2725, 13626}, {2257, 11283}, {1784, 8920},
+                                 {1359, 6793}, {1003, 5014}, {873, 4365}, {803, 4016}}}};
+  static const RateSet k5g = {0x00070D03, 0x0005197B,
+                              {{{2609, 13043}, {2083, 10414}, {1520, 7599}, {1038, 5189},
+                                {754, 3770}, {643, 3217}, {512, 2561}, {416, 2081}}}};
+  static const RateSet k2g5 = {0x00050B05, 0x000532F7,
+                               {{{2079, 10395}, {1414, 7070}, {842, 4210}, {587, 2933},
+                                 {441, 2203}, {298, 1489}, {230, 1148}, {183, 917}}}};
+  static const RateSet k5g_ap = {0x00070D03, 0x0004197B,
+                                 {{{2785, 13925}, {2609, 13043}, {2362, 11812}, {2083, 10414},
+                                   {1796, 8981}, {1520, 7599}, {1265, 6326}, {1148, 5739}}}};
+  static const RateSet k2g5_ap = {0x00050B05, 0x000432F7,
+                                  {{{2344, 11718}, {2079, 10395}, {1750, 8748}, {1414, 7070},
+                                    {1106, 5531}, {842, 4210}, {642, 3212}, {617, 3085}}}};
+  if (rate == k10G) return k10g;
+  if (rate == k5G) return kApBuild ? k5g_ap : k5g;
+  return kApBuild ? k2g5_ap : k2g5;
+}
+
+constexpr int kEchoTaps = kApBuild ? 128 : 256;
+
+double metres_per_tap(int rate) {
+  const double symbol = rate == k10G ? 1.25e-9 : (rate == k5G ? 2.5e-9 : 5.0e-9);
+  return 0.68 * 299792458.0 * symbol / 2.0;
+}
+
+// ============================================================================
+// Results
+// ============================================================================
+
+struct DiagResult {
+  int code = 0;
+  bool cut = false;
+  bool tail = false;
+  int tap = 0;
+  int hybrid_tap = 0;
+  int dist_cm = 0;
+  int32_t peak = 0;
+  int32_t hybrid = 0;
+  uint32_t ga = 0;
+};
+
+int32_t sign18(uint32_t word) {
+  const int32_t v = static_cast<int32_t>(word & 0x3FFFF);
+  return v >= (1 << 17) ? v - (1 << 18) : v;
+}
+
+DiagResult read_result(Bench& b, int p) {
+  DiagResult r;
+  const uint32_t word = b.read(diag_result(p));
+  r.code = static_cast<int>(word & 7);
+  r.cut = (word >> 4) & 1;
+  r.tail = (word >> 5) & 1;
+  r.tap = static_cast<int>((word >> 8) & 0xFF);
+  r.hybrid_tap = static_cast<int>((word >> 16) & 0xFF);
+  r.dist_cm = static_cast<int>(b.read(diag_result(p) + 0x04) & 0xFFFF);
+  const uint32_t peak = b.read(diag_result(p) + 0x08);
+  const uint32_t hybrid = b.read(diag_result(p) + 0x0C);
+  r.peak = sign18(peak);
+  r.hybrid = sign18(hybrid);
+  b.check(static_cast<int32_t>(peak) == r.peak, "DIAG_PEAK of pair " + std::to_string(p) + " not sign-extended");
+  b.check(static_cast<int32_t>(hybrid) == r.hybrid, "DIAG_HYB of pair " + std::to_string(p) + " not sign-extended");
+  r.ga = b.read(diag_result(p) + 0x10) & 0xFFFFFF;
+  return r;
+}
+
+std::array<DiagResult, kPairs> run_scan(Bench& b, uint32_t mask) {
+  b.write(reg::kIrqStatus, kIrqDiagDone);
+  b.check(!(b.read(reg::kIrqStatus) & kIrqDiagDone), "DIAG_DONE not cleared before the start");
+  b.write(kDiagCtrl, kDiagStart | (mask << 4));
+  const uint64_t start = b.cycle;
+  while (!(b.read(reg::kIrqStatus) & kIrqDiagDone)) {
+    b.check(b.cycle - start < 40000, "no DIAG_DONE within 40,000 cycles of the start");
+    b.run(16);
+  }
+  b.figure("scan_cycles", static_cast<double>(b.cycle - start), "cycles");
+  const uint32_t status = b.read(kDiagStatus);
+  b.check(!(status & kDiagBusy), "DIAG_STATUS.BUSY set after DIAG_DONE");
+  b.check(!(status & kDiagAborted), "DIAG_STATUS.ABORTED set after a scan without an abort cause");
+  std::array<DiagResult, kPairs> out{};
+  for (int p = 0; p < kPairs; ++p) out[p] = read_result(b, p);
+  return out;
+}
+
+void check_reset_settings(Bench& b, int rate) {
+  const RateSet& set = reset_set(rate);
+  const std::string name = rate_name(rate);
+  b.expect_read(diag_window(rate), set.window, "DIAG_WINDOW reset value at " + name);
+  b.expect_read(diag_scale(rate), set.scale, "DIAG_SCALE reset value at " + name);
+  for (int s = 0; s < 8; ++s)
+    b.expect_read(diag_threshold(rate, s), (set.limits[s][1] << 16) | set.limits[s][0],
+                  "DIAG_TH" + std::to_string(s) + " reset value at " + name);
+}
+
+// ============================================================================
+// Reference scan of the taps
+// ============================================================================
+
+// The scan rule of the specification on taps read back over the window, with
+// the reset settings. It only explains a result that differs from the true
+// fault, so that a threshold can be told apart from an engine fault.
+struct BenchScan {
+  int code = kNoReflection;
+  int tap = 0;
+  int hybrid_tap = 0;
+  double ratio = 0.0;    // largest |Fe| over the mismatch threshold
+};
+
+BenchScan bench_scan(Bench& b, int p, int rate, uint32_t ga) {
+  const RateSet& set = reset_set(rate);
+  std::vector<int32_t> taps(kEchoTaps);
+  for (int k = 0; k < kEchoTaps; ++k) taps[k] = sign18(b.coef_read(reg::echo_word(p, k)) >> 8);
+
+  const int first_window = static_cast<int>(set.window & 0x3F);
+  const int last_window = std::max(first_window, static_cast<int>((set.window >> 8) & 0x3F));
+  const int skip = static_cast<int>((set.window >> 16) & 0xFF);
+  const int shift = static_cast<int>((set.scale >> 16) & 7);
+  const uint64_t gain = ga >> 8;
+
+  BenchScan s;
+  s.hybrid_tap = first_window;
+  for (int k = first_window; k <= last_window; ++k)
+    if (std::abs(taps[k]) > std::abs(taps[s.hybrid_tap])) s.hybrid_tap = k;
+  const int first = s.hybrid_tap + skip;
+  int run_first = -1;
+  int run_peak = -1;
+  for (int k = first; k < kEchoTaps; ++k) {
+    const int segment = std::min(7, (k - s.hybrid_tap) >> shift);
+    const uint64_t mismatch = (set.limits[segment][0] * gain + 2048) >> 12;
+    s.ratio = std::max(s.ratio, std::abs(taps[k]) / std::max<double>(1.0, static_cast<double>(mismatch)));
+    if (static_cast<uint64_t>(std::abs(taps[k])) > mismatch) {
+      if (run_first < 0) run_first = k;
+      if (run_peak < 0 || std::abs(taps[k]) > std::abs(taps[run_peak])) run_peak = k;
+    } else if (run_first >= 0) {
+      break;
+    }
+  }
+  if (run_peak < 0) return s;
+  const int segment = std::min(7, (run_peak - s.hybrid_tap) >> shift);
+  const uint64_t fault = (set.limits[segment][1] * gain + 2048) >> 12;
+  const bool big = static_cast<uint64_t>(std::abs(taps[run_peak])) > fault;
+  const bool negative = taps[run_peak] < 0;
+  s.code = big ? (negative ? kShort : kOpen) : (negative ? kLow : kHigh);
+  s.tap = run_peak;
+  return s;
+}
+
+// ============================================================================
+// Expected values from the channel
+// ============================================================================
+
+// The hybrid peak is the largest echo sample at delay k - 6 plus the pair's
+// phase, within the rate's window.
+int expected_hybrid_tap(Bench& b, int p, int rate, double phase) {
+  const RateSet& set = reset_set(rate);
+  const int first_window = static_cast<int>(set.window & 0x3F);
+  const int last_window = static_cast<int>((set.window >> 8) & 0x3F);
+  int best = first_window;
+  double best_value = -1.0;
+  for (int k = first_window; k <= last_window; ++k) {
+    const double v = std::fabs(response_at(b.channel.echo[p], b.channel.osr, k - 6 + phase));
+    if (v > best_value) {
+      best_value = v;
+      best = k;
+    }
+  }
+  return best;
+}
+
+struct Expect {
+  int code = kNoReflection;
+  double metres = 0.0;
+  bool cut = false;
+  bool tail = false;
+  int hybrid_tap = 8;
+};
+
+// A fault whose true position lies within one tap of the first scanned tap
+// must carry TAIL, and one within two taps of the last echo tap CUT.
+Expect expect_for(Bench& b, const CaseFile& c, int p, int rate, double phase) {
+  Expect e;
+  e.hybrid_tap = expected_hybrid_tap(b, p, rate, phase);
+  for (const CaseFault& f : c.faults) {
+    if (f.pair != p) continue;
+    const int skip = static_cast<int>((reset_set(rate).window >> 16) & 0xFF);
+    e.code = class_of(f.label);
+    e.metres = f.metres;
+    e.tail = f.round_trip <= skip + 1.0;
+    e.cut = e.hybrid_tap + f.round_trip >= kEchoTaps - 3.0;
+  }
+  return e;
+}
+
+// Class exactly, the distance within one tap plus 3 % of the true distance.
+// A failure names every pair that differs before the test stops.
+void check_results(Bench& b, const std::string& when, int rate, const std::array<Expect, kPairs>& expect,
+                   const std::array<DiagResult, kPairs>& seen, const std::array<uint32_t, kPairs>& ga) {
+  std::string failures;
+  for (int p = 0; p < kPairs; ++p) {
+    const Expect& e = expect[p];
+    const DiagResult& r = seen[p];
+    const std::string tag = when + "_pair" + std::to_string(p);
+    b.figure(tag + "_class", r.code, "");
+    b.figure(tag + "_dist", r.dist_cm / 100.0, "m");
+    b.figure(tag + "_tap", r.tap, "");
+    b.figure(tag + "_hyb_tap", r.hybrid_tap, "");
+    b.figure(tag + "_peak", r.peak, "Fe");
+
+    std::vector<std::string> wrong;
+    if (r.code != e.code) wrong.push_back(std::string("class ") + class_name(r.code) + ", expected " + class_name(e.code));
+    if (r.ga != ga[p]) wrong.push_back("GA " + std::to_string(r.ga) + ", written " + std::to_string(ga[p]));
+    if (std::abs(r.hybrid_tap - e.hybrid_tap) > 1)
+      wrong.push_back("hybrid tap " + std::to_string(r.hybrid_tap) + ", expected " + std::to_string(e.hybrid_tap) + " +-1");
+    if (e.code == kNoReflection) {
+      if (r.tap != 0 || r.dist_cm != 0 || r.peak != 0 || r.cut || r.tail)
+        wrong.push_back("TAP, DIST, PEAK and flags not 0 without a reflection");
+    } else {
+      const double error = r.dist_cm / 100.0 - e.metres;
+      const double limit = metres_per_tap(rate) + 0.03 * e.metres;
+      b.figure(tag + "_dist_error", error, "m");
+      char text[160];
+      std::snprintf(text, sizeof text, "distance %.2f m, true %.2f m, tolerance %.2f m", r.dist_cm / 100.0, e.metres, limit);
+      if (std::fabs(error) > limit) wrong.push_back(text);
+      if (r.cut != e.cut) wrong.push_back(std::string("CUT ") + (r.cut ? "set" : "clear"));
+      if (r.tail != e.tail) wrong.push_back(std::string("TAIL ") + (r.tail ? "set" : "clear"));
+    }
+    if (wrong.empty()) continue;
+
+    const BenchScan s = bench_scan(b, p, rate, ga[p]);
+    char text[200];
+    std::snprintf(text, sizeof text, " (scan rule on the read taps: %s at tap %d, hybrid tap %d, largest |Fe| %.2f x mismatch)",
+                  class_name(s.code), s.tap, s.hybrid_tap, s.ratio);
+    std::string line = when + " pair " + std::to_string(p) + ":";
+    for (const std::string& w : wrong) line += " " + w + ";";
+    b.note(line + text);
+    failures += (failures.empty() ? "" : " | ") + line;
+  }
+  b.check(failures.empty(), failures);
+}
+
+// ============================================================================
+// QUIET training
+// ============================================================================
+
+// QUIET strobes: HOLD and QSET at their reset lengths (320 strobes), then
+// enough QCAN symbols that every echo tap is within 5 % of the rate's
+// smallest mismatch threshold of its final value (measured on the model,
+// noisy channel). A reflection cut off at the last tap leaves a larger
+// error near the end of the window, which a longer QCAN does not reduce.
+int64_t quiet_strobes(int rate) {
+  int64_t symbols = 0;
+  if (kApBuild) symbols = rate == k5G ? 16000 : 24000;
+  else symbols = rate == k10G ? 4000 : (rate == k5G ? 8000 : 16000);
+  return 320 + symbols / kLanes;
+}
+
+struct Setup {
+  const char* file;
+  int rate;
+  std::array<uint32_t, kPairs> ga;
+  std::array<int, kPairs> skew;    // phase codes added per pair
+};
+
+constexpr std::array<uint32_t, kPairs> kUnitGain = {0x100000, 0x100000, 0x100000, 0x100000};
+constexpr std::array<uint32_t, kPairs> kPairGain = {0x100000, 0x180000, 0x0C0000, 0x140000};
+constexpr std::array<int, kPairs> kNoSkew = {0, 0, 0, 0};
+
+CaseFile load_named(Bench& b, const std::string& name) {
+  CaseFile c;
+  std::string error;
+  if (!c.load(b.options.case_dir + "/" + name + ".txt", error)) b.fail(error);
+  return c;
+}
+
+// The AGC stays off, so each pair keeps the gain written here through the
+// training and the scan.
+void quiet_train(Bench& b, const CaseFile& c, const Setup& s) {
+  bring_up(b, s.rate);
+  use_channel(b, c, true);
+  b.afe->config().skew = s.skew;
+  for (int p = 0; p < kPairs; ++p) b.coef_write(reg::agc_word(p), s.ga[p]);
+  b.write(DK_REG_ADAPT_CTRL, DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_SCHED_EN);
+
+  b.partner.set_mode(PartnerMode::kSilent);
+  b.set_mode(kQuiet);
+  b.run_strobes(static_cast<uint64_t>(quiet_strobes(s.rate)));
+  const uint32_t phase = b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_PHASE_MASK;
+  b.check(phase == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
+}
+
+std::array<Expect, kPairs> expectations(Bench& b, const CaseFile& c, const Setup& s) {
+  std::array<Expect, kPairs> e{};
+  for (int p = 0; p < kPairs; ++p) e[p] = expect_for(b, c, p, s.rate, s.skew[p] / 1024.0);
+  return e;
+}
+
+void quiet_scan(Bench& b, const Setup& s) {
+  const CaseFile c = load_named(b, s.file);
+  quiet_train(b, c, s);
+  check_reset_settings(b, s.rate);
+  const auto seen = run_scan(b, 0xF);
+  check_results(b, "quiet", s.rate, expectations(b, c, s), seen, s.ga);
+}
+
+// ============================================================================
+// QUIET and DATA on the same faults
+// ============================================================================
+
+// QUIET trains at 2.25 times the gain of DATA, about what the partner's
+// signal takes off the AGC on a 30 m cable. DATA starts from the case's own
+// coefficients at unit gain and runs with the cancellers adapting, so the
+// scan reads live taps with the partner sending.
+void quiet_and_data(Bench& b, const char* file, int rate) {
+  const CaseFile c = load_named(b, file);
+  const std::array<uint32_t, kPairs> quiet_ga = {0x240000, 0x240000, 0x240000, 0x240000};
+  const Setup s = {file, rate, quiet_ga, kNoSkew};
+  quiet_train(b, c, s);
+  const auto expect = expectations(b, c, s);
+  const auto quiet = run_scan(b, 0xF);
+  check_results(b, "quiet", rate, expect, quiet, quiet_ga);
+
+  // the case's coefficients at unit gain, loaded with adaptation stopped
+  b.write(DK_REG_ADAPT_CTRL, 0);
+  for (int p = 0; p < kPairs; ++p) b.coef_write(reg::agc_word(p), kUnitGain[p]);
+  b.coef_load_case(c, kApBuild);
+  b.write(DK_REG_ADAPT_CTRL, DK_ADAPT_CTRL_ECHO_EN | DK_ADAPT_CTRL_NEXT_EN | DK_ADAPT_CTRL_SCHED_EN);
+  enter_data(b, c, true);
+  const int64_t first_slot = b.adc_vectors;
+  b.run_strobes(static_cast<uint64_t>(8192 / kLanes));
+  const uint32_t phase = b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_PHASE_MASK;
+  b.check(phase == DK_PHASE_DTRK, "schedule not in DTRK in DATA");
+  const RxStats stats = analyze_data(b, c, first_slot, true);
+  b.figure("data_symbol_errors", static_cast<double>(stats.errors), "");
+
+  const auto data = run_scan(b, 0xF);
+  check_results(b, "data", rate, expect, data, kUnitGain);
+  for (int p = 0; p < kPairs; ++p) {
+    const double limit = metres_per_tap(rate) + 0.03 * expect[p].metres;
+    b.check(std::fabs(quiet[p].dist_cm - data[p].dist_cm) / 100.0 <= limit,
+            "pair " + std::to_string(p) + " distance moved from QUIET to DATA beyond the tolerance");
+  }
+}
+
+}  // namespace
+
+// ============================================================================
+// Tests
+// ============================================================================
+
+// faults spread over the reach, one fault per pair
+TB_TEST(diag_10g_a) { quiet_scan(b, {"fault_10g_a", k10G, kPairGain, kNoSkew}); }
+TB_TEST(diag_10g_b) { quiet_scan(b, {"fault_10g_b", k10G, kPairGain, kNoSkew}); }
+TB_TEST(diag_5g_a) { quiet_scan(b, {"fault_5g_a", k5G, kPairGain, kNoSkew}); }
+TB_TEST(diag_5g_b) { quiet_scan(b, {"fault_5g_b", k5G, kPairGain, kNoSkew}); }
+TB_TEST(diag_2g5_a) { quiet_scan(b, {"fault_2g5_a", k2G5, kPairGain, kNoSkew}); }
+TB_TEST(diag_5g_a_ap) { quiet_scan(b, {"fault_5g_a_ap", k5G, kPairGain, kNoSkew}); }
+TB_TEST(diag_5g_b_ap) { quiet_scan(b, {"fault_5g_b_ap", k5G, kPairGain, kNoSkew}); }
+TB_TEST(diag_2g5_a_ap) { quiet_scan(b, {"fault_2g5_a_ap", k2G5, kPairGain, kNoSkew}); }
+
+// Pair 0 locks 1.7 symbols late and pair 3 1.7 symbols early. At 2.5G that
+// moves a fixed origin by 0.87 m, more than the tolerance at 4.1 m.
+constexpr std::array<int, kPairs> kPhaseSkew = {-1741, 0, 0, 1741};
+TB_TEST(diag_2g5_b) { quiet_scan(b, {"fault_2g5_b", k2G5, kPairGain, kPhaseSkew}); }
+TB_TEST(diag_2g5_b_ap) { quiet_scan(b, {"fault_2g5_b_ap", k2G5, kPairGain, kPhaseSkew}); }
+
+// terminated channels
+TB_TEST(diag_normal_30m_10g) { quiet_scan(b, {"ch_30m_10g", k10G, kUnitGain, kNoSkew}); }
+TB_TEST(diag_normal_55m_5g) { quiet_scan(b, {"ch_55m_5g", k5G, kUnitGain, kNoSkew}); }
+TB_TEST(diag_normal_100m_5g) { quiet_scan(b, {"ch_100m_5g", k5G, kUnitGain, kNoSkew}); }
+TB_TEST(diag_normal_100m_2g5) { quiet_scan(b, {"ch_100m_2g5", k2G5, kUnitGain, kNoSkew}); }
+TB_TEST(diag_normal_55m_2g5_ap) { quiet_scan(b, {"ch_55m_2g5", k2G5, kUnitGain, kNoSkew}); }
+TB_TEST(diag_normal_100m_5g_ap) { quiet_scan(b, {"ch_100m_5g", k5G, kUnitGain, kNoSkew}); }
+
+// the same sections in QUIET and in DATA
+TB_TEST(diag_live_10g) { quiet_and_data(b, "fault_10g_live", k10G); }
+TB_TEST(diag_live_5g_ap) { quiet_and_data(b, "fault_5g_live_ap", k5G); }
+
+}  // namespace tb
