@@ -444,7 +444,47 @@ own tests.
        rule, acknowledges, rate-change flushes, counts of 0 and counts beyond
        16 bits, and seeded random runs with live register changes. Both
        builds, every rate.
+   * - ``diag_<rate>_a``, ``diag_<rate>_b``
+     - Cable diagnostics at every rate of both builds (``_ap`` on the ap
+       build). The generator's fault cases put one fault per pair over the
+       30 m case: an open and a short at three or more distances across the
+       rate's reach, a 1 m section of 120 ohm and one of 80 ohm. QUIET runs
+       with a silent partner, the AGC off and a different gain per pair
+       (1.0, 1.5, 0.75 and 1.25), then the four pairs are scanned with the
+       reset settings, whose values are read and checked first. The class
+       must equal the true class, the distance must lie within one tap plus
+       3 % of the true distance, ``DIAG_GA`` must equal the written gain, and
+       the hybrid tap must lie within one tap of the largest echo sample of
+       the window. The fault at the first scanned tap must carry ``TAIL``,
+       the one at the reach limit ``CUT``, and no other fault a flag. In
+       ``diag_2g5_b`` pair 0 is sampled 1.7 symbols late and pair 3 1.7
+       symbols early, so an origin that did not follow the hybrid peak would
+       put the short at 4.1 m on pair 0 0.87 m off.
+   * - ``diag_normal_<length>m_<rate>``
+     - The same training and scan on the terminated 30 m 10G, 55 m 5G,
+       100 m 5G and 100 m 2.5G cases, and on the 55 m 2.5G and 100 m 5G
+       cases of the ap build: class no reflection with ``TAP``, ``DIST``,
+       ``PEAK`` and both flags at 0 on every pair.
+   * - ``diag_live_10g``, ``diag_live_5g_ap``
+     - One 1 m section of 120 or 80 ohm per pair between 5 and 20 m. The
+       pairs are scanned in QUIET at a gain of 2.25 and again in DATA at unit
+       gain, after 8,192 symbols with the partner sending, the cancellers
+       adapting from the case's coefficients and no symbol error. Both scans
+       must give the true class and a distance within the tolerance, and the
+       two distances must agree within it.
 
+
+The diagnostic tests take their expected values from the true fault
+positions that the channel generator writes into each fault case (metres
+and round-trip symbols), never from a scan. QUIET runs 320 strobes of HOLD
+and QSET and then 48,000 symbols of QCAN at the reset ``CANC_Q``. Of the
+lengths tried on the bit-exact model it is the shortest after which every
+echo tap lay within 5 % of the smallest mismatch threshold of its final
+value at every rate of both builds. After 40,000 symbols the largest error
+was 91 at 10G, and a smaller step shift left errors above 1,000. Taps near a reflection that runs past the last tap keep
+moving at about the size of the farthest thresholds. ``dv/py/diag_expect.py``
+applies the scan rule with the reset settings to the ideal echo taps of a
+case and prints each fault's peak against its thresholds.
 
 3 Mutants
 =========

@@ -302,16 +302,13 @@ void check_results(Bench& b, const std::string& when, int rate, const std::array
 // ============================================================================
 
 // QUIET strobes: HOLD and QSET at their reset lengths (320 strobes), then
-// enough QCAN symbols that every echo tap is within 5 % of the rate's
-// smallest mismatch threshold of its final value (measured on the model,
-// noisy channel). A reflection cut off at the last tap leaves a larger
-// error near the end of the window, which a longer QCAN does not reduce.
-int64_t quiet_strobes(int rate) {
-  int64_t symbols = 0;
-  if (kApBuild) symbols = rate == k5G ? 16000 : 24000;
-  else symbols = rate == k10G ? 4000 : (rate == k5G ? 8000 : 16000);
-  return 320 + symbols / kLanes;
-}
+// 48,000 symbols of QCAN at the reset CANC_Q. By then every echo tap is
+// within 5 % of the rate's smallest mismatch threshold of its final value at
+// every rate of both builds (bit-exact model, noisy channel, seed 3), except
+// near a reflection cut off at the last tap, whose uncancelled part keeps the
+// taps there moving. 32,000 symbols left errors of up to 256 at 10G and 166
+// at 5G in the ap build, and smaller step shifts did not settle.
+int64_t quiet_strobes() { return 320 + 48000 / kLanes; }
 
 struct Setup {
   const char* file;
@@ -342,7 +339,7 @@ void quiet_train(Bench& b, const CaseFile& c, const Setup& s) {
 
   b.partner.set_mode(PartnerMode::kSilent);
   b.set_mode(kQuiet);
-  b.run_strobes(static_cast<uint64_t>(quiet_strobes(s.rate)));
+  b.run_strobes(static_cast<uint64_t>(quiet_strobes()));
   const uint32_t phase = b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_PHASE_MASK;
   b.check(phase == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
 }
