@@ -528,6 +528,11 @@ own tests.
        100 m 5G and 100 m 2.5G cases, and on the 55 m 2.5G and 100 m 5G
        cases of the ap build: class no reflection with ``TAP``, ``DIST``,
        ``PEAK`` and both flags at 0 on every pair.
+   * - ``diag_quiet_settle`` (``make test-long``)
+     - The largest error of the scanned echo taps at unit gain against the
+       channel after 40,000 and 48,000 symbols of QCAN on the fault cases
+       ``b`` at every rate of both builds, which must lie within 10 % of the
+       rate's smallest mismatch threshold after 48,000 symbols.
    * - ``diag_live_10g``, ``diag_live_5g_ap``
      - One 1 m section of 120 or 80 ohm per pair between 5 and 20 m. The
        pairs are scanned in QUIET at a gain of 2.25 and again in DATA at unit
@@ -541,11 +546,15 @@ The diagnostic tests take their expected values from the true fault
 positions that the channel generator writes into each fault case (metres
 and round-trip symbols), never from a scan. QUIET runs 320 strobes of HOLD
 and QSET and then 48,000 symbols of QCAN at the reset ``CANC_Q``. Of the
-lengths tried on the bit-exact model it is the shortest after which every
-echo tap lay within 5 % of the smallest mismatch threshold of its final
-value at every rate of both builds. After 40,000 symbols the largest error
-was 91 at 10G, and a smaller step shift left errors above 1,000. Taps near a reflection that runs past the last tap keep
-moving at about the size of the farthest thresholds. ``dv/py/diag_expect.py``
+lengths tried it is the shortest after which every scanned echo tap lies
+within 10 % of the rate's smallest mismatch threshold of its value on the
+channel, at every rate of both builds. ``diag_quiet_settle`` (``make
+test-long``) checks this on the fault cases ``b`` and reports the error
+after 40,000 symbols too, which exceeded the limit at 10G on the bit-exact
+model (91 against 80). A smaller ``CANC_Q`` left errors above 1,000. Taps
+near a reflection that runs past the last tap keep moving at about the size
+of the farthest thresholds, because the part beyond the window is never
+cancelled. ``dv/py/diag_expect.py``
 applies the scan rule with the reset settings to the ideal echo taps of a
 case and prints each fault's peak against its thresholds.
 

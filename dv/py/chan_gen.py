@@ -531,8 +531,8 @@ def write_fault_case(out_dir, name, spec):
     logs = [cable_log(grid, p) for p in range(cm.PAIRS)]
     echo = fault_echo(grid, faults, logs, taps)
     span = LEAD + (taps - cm.CANC_LEAD + FAULT_TAIL) * cm.OSR + 1
-    # A microvolt-scale grid of 1e-6 LSB per code is far below the canceller's
-    # own resolution (2^-16), and keeps the file small.
+    # Rounding to 1e-6 LSB per code, far below the canceller's resolution of
+    # 2^-16, keeps the file small.
     echo = [np.round(channel.gain * file_span(e, 0, span), 6) for e in echo]
 
     lines = [FAULT_HEADER, f"base {base}.txt"]

@@ -14,21 +14,8 @@ namespace tb {
 namespace {
 
 // ============================================================================
-// Diagnostic registers
+// Classes and settings
 // ============================================================================
-
-constexpr uint16_t kDiagCtrl   = 0x0F0;
-constexpr uint16_t kDiagStatus = 0x0F4;
-
-constexpr uint16_t diag_result(int p) { return static_cast<uint16_t>(0x200 + 0x20 * p); }
-constexpr uint16_t diag_window(int r) { return static_cast<uint16_t>(0x300 + 0x40 * r); }
-constexpr uint16_t diag_scale(int r) { return static_cast<uint16_t>(0x308 + 0x40 * r); }
-constexpr uint16_t diag_threshold(int r, int s) { return static_cast<uint16_t>(0x310 + 0x40 * r + 4 * s); }
-
-constexpr uint32_t kDiagStart   = 1u << 0;
-constexpr uint32_t kDiagBusy    = 1u << 0;
-constexpr uint32_t kDiagAborted = 1u << 8;
-constexpr uint32_t kIrqDiagDone = 1u << 19;
 
 enum DiagClass { kNone = 0, kNoReflection = 1, kOpen = 2, kShort = 3, kHigh = 4, kLow = 5, kAborted = 6 };
 
@@ -45,36 +32,8 @@ int class_of(const std::string& label) {
   return kLow;
 }
 
-// ============================================================================
-// Reset settings per rate and build
-// ============================================================================
-
-struct RateSet {
-  uint32_t window;
-  uint32_t scale;
-  std::array<std::array<uint32_t, 2>, 8> limits;   // MISMATCH, FAULT
-};
-
-const RateSet& reset_set(int rate) {
-  static const RateSet k10g = {0x000E0E02, 0x00050CBE,
-                               {{{3097, 15487}, {2725, 13626}, {2257, 11283}, {1784, 8920},
-                                 {1359, 6793}, {1003, 5014}, {873, 4365}, {803, 4016}}}};
-  static const RateSet k5g = {0x00070D03, 0x0005197B,
-                              {{{2609, 13043}, {2083, 10414}, {1520, 7599}, {1038, 5189},
-                                {754, 3770}, {643, 3217}, {512, 2561}, {416, 2081}}}};
-  static const RateSet k2g5 = {0x00050B05, 0x000532F7,
-                               {{{2079, 10395}, {1414, 7070}, {842, 4210}, {587, 2933},
-                                 {441, 2203}, {298, 1489}, {230, 1148}, {183, 917}}}};
-  static const RateSet k5g_ap = {0x00070D03, 0x0004197B,
-                                 {{{2785, 13925}, {2609, 13043}, {2362, 11812}, {2083, 10414},
-                                   {1796, 8981}, {1520, 7599}, {1265, 6326}, {1148, 5739}}}};
-  static const RateSet k2g5_ap = {0x00050B05, 0x000432F7,
-                                  {{{2344, 11718}, {2079, 10395}, {1750, 8748}, {1414, 7070},
-                                    {1106, 5531}, {842, 4210}, {642, 3212}, {617, 3085}}}};
-  if (rate == k10G) return k10g;
-  if (rate == k5G) return kApBuild ? k5g_ap : k5g;
-  return kApBuild ? k2g5_ap : k2g5;
-}
+uint32_t mismatch_of(const reg::DiagSetting& set, int segment) { return set.th[segment] & 0xFFFF; }
+uint32_t fault_of(const reg::DiagSetting& set, int segment) { return set.th[segment] >> 16; }
 
 constexpr int kEchoTaps = kApBuild ? 128 : 256;
 
@@ -106,49 +65,49 @@ int32_t sign18(uint32_t word) {
 
 DiagResult read_result(Bench& b, int p) {
   DiagResult r;
-  const uint32_t word = b.read(diag_result(p));
+  const uint32_t word = b.read(reg::diag_result_base(p) + reg::kDiagResult);
   r.code = static_cast<int>(word & 7);
   r.cut = (word >> 4) & 1;
   r.tail = (word >> 5) & 1;
   r.tap = static_cast<int>((word >> 8) & 0xFF);
   r.hybrid_tap = static_cast<int>((word >> 16) & 0xFF);
-  r.dist_cm = static_cast<int>(b.read(diag_result(p) + 0x04) & 0xFFFF);
-  const uint32_t peak = b.read(diag_result(p) + 0x08);
-  const uint32_t hybrid = b.read(diag_result(p) + 0x0C);
+  r.dist_cm = static_cast<int>(b.read(reg::diag_result_base(p) + reg::kDiagDist) & 0xFFFF);
+  const uint32_t peak = b.read(reg::diag_result_base(p) + reg::kDiagPeak);
+  const uint32_t hybrid = b.read(reg::diag_result_base(p) + reg::kDiagHyb);
   r.peak = sign18(peak);
   r.hybrid = sign18(hybrid);
   b.check(static_cast<int32_t>(peak) == r.peak, "DIAG_PEAK of pair " + std::to_string(p) + " not sign-extended");
   b.check(static_cast<int32_t>(hybrid) == r.hybrid, "DIAG_HYB of pair " + std::to_string(p) + " not sign-extended");
-  r.ga = b.read(diag_result(p) + 0x10) & 0xFFFFFF;
+  r.ga = b.read(reg::diag_result_base(p) + reg::kDiagGa) & 0xFFFFFF;
   return r;
 }
 
 std::array<DiagResult, kPairs> run_scan(Bench& b, uint32_t mask) {
-  b.write(reg::kIrqStatus, kIrqDiagDone);
-  b.check(!(b.read(reg::kIrqStatus) & kIrqDiagDone), "DIAG_DONE not cleared before the start");
-  b.write(kDiagCtrl, kDiagStart | (mask << 4));
+  b.write(reg::kIrqStatus, reg::kIrqDiagDone);
+  b.check(!(b.read(reg::kIrqStatus) & reg::kIrqDiagDone), "DIAG_DONE not cleared before the start");
+  b.write(reg::kDiagCtrl, reg::kDiagStart | reg::diag_pairs(mask));
   const uint64_t start = b.cycle;
-  while (!(b.read(reg::kIrqStatus) & kIrqDiagDone)) {
+  while (!(b.read(reg::kIrqStatus) & reg::kIrqDiagDone)) {
     b.check(b.cycle - start < 40000, "no DIAG_DONE within 40,000 cycles of the start");
     b.run(16);
   }
   b.figure("scan_cycles", static_cast<double>(b.cycle - start), "cycles");
-  const uint32_t status = b.read(kDiagStatus);
-  b.check(!(status & kDiagBusy), "DIAG_STATUS.BUSY set after DIAG_DONE");
-  b.check(!(status & kDiagAborted), "DIAG_STATUS.ABORTED set after a scan without an abort cause");
+  const uint32_t status = b.read(reg::kDiagStatus);
+  b.check(!(status & reg::kDiagBusy), "DIAG_STATUS.BUSY set after DIAG_DONE");
+  b.check(!(status & reg::kDiagAborted), "DIAG_STATUS.ABORTED set after a scan without an abort cause");
   std::array<DiagResult, kPairs> out{};
   for (int p = 0; p < kPairs; ++p) out[p] = read_result(b, p);
   return out;
 }
 
 void check_reset_settings(Bench& b, int rate) {
-  const RateSet& set = reset_set(rate);
+  const reg::DiagSetting set = reg::diag_reset(rate);
+  const uint16_t base = reg::diag_set_base(rate);
   const std::string name = rate_name(rate);
-  b.expect_read(diag_window(rate), set.window, "DIAG_WINDOW reset value at " + name);
-  b.expect_read(diag_scale(rate), set.scale, "DIAG_SCALE reset value at " + name);
+  b.expect_read(base + reg::kDiagWindow, set.window, "DIAG_WINDOW reset value at " + name);
+  b.expect_read(base + reg::kDiagScale, set.scale, "DIAG_SCALE reset value at " + name);
   for (int s = 0; s < 8; ++s)
-    b.expect_read(diag_threshold(rate, s), (set.limits[s][1] << 16) | set.limits[s][0],
-                  "DIAG_TH" + std::to_string(s) + " reset value at " + name);
+    b.expect_read(base + reg::kDiagTh0 + 4 * s, set.th[s], "DIAG_TH" + std::to_string(s) + " reset value at " + name);
 }
 
 // ============================================================================
@@ -166,7 +125,7 @@ struct BenchScan {
 };
 
 BenchScan bench_scan(Bench& b, int p, int rate, uint32_t ga) {
-  const RateSet& set = reset_set(rate);
+  const reg::DiagSetting set = reg::diag_reset(rate);
   std::vector<int32_t> taps(kEchoTaps);
   for (int k = 0; k < kEchoTaps; ++k) taps[k] = sign18(b.coef_read(reg::echo_word(p, k)) >> 8);
 
@@ -185,7 +144,7 @@ BenchScan bench_scan(Bench& b, int p, int rate, uint32_t ga) {
   int run_peak = -1;
   for (int k = first; k < kEchoTaps; ++k) {
     const int segment = std::min(7, (k - s.hybrid_tap) >> shift);
-    const uint64_t mismatch = (set.limits[segment][0] * gain + 2048) >> 12;
+    const uint64_t mismatch = (mismatch_of(set, segment) * gain + 2048) >> 12;
     s.ratio = std::max(s.ratio, std::abs(taps[k]) / std::max<double>(1.0, static_cast<double>(mismatch)));
     if (static_cast<uint64_t>(std::abs(taps[k])) > mismatch) {
       if (run_first < 0) run_first = k;
@@ -196,7 +155,7 @@ BenchScan bench_scan(Bench& b, int p, int rate, uint32_t ga) {
   }
   if (run_peak < 0) return s;
   const int segment = std::min(7, (run_peak - s.hybrid_tap) >> shift);
-  const uint64_t fault = (set.limits[segment][1] * gain + 2048) >> 12;
+  const uint64_t fault = (fault_of(set, segment) * gain + 2048) >> 12;
   const bool big = static_cast<uint64_t>(std::abs(taps[run_peak])) > fault;
   const bool negative = taps[run_peak] < 0;
   s.code = big ? (negative ? kShort : kOpen) : (negative ? kLow : kHigh);
@@ -211,7 +170,7 @@ BenchScan bench_scan(Bench& b, int p, int rate, uint32_t ga) {
 // The hybrid peak is the largest echo sample at delay k - 6 plus the pair's
 // phase, within the rate's window.
 int expected_hybrid_tap(Bench& b, int p, int rate, double phase) {
-  const RateSet& set = reset_set(rate);
+  const reg::DiagSetting set = reg::diag_reset(rate);
   const int first_window = static_cast<int>(set.window & 0x3F);
   const int last_window = static_cast<int>((set.window >> 8) & 0x3F);
   int best = first_window;
@@ -241,7 +200,7 @@ Expect expect_for(Bench& b, const CaseFile& c, int p, int rate, double phase) {
   e.hybrid_tap = expected_hybrid_tap(b, p, rate, phase);
   for (const CaseFault& f : c.faults) {
     if (f.pair != p) continue;
-    const int skip = static_cast<int>((reset_set(rate).window >> 16) & 0xFF);
+    const int skip = static_cast<int>((reg::diag_reset(rate).window >> 16) & 0xFF);
     e.code = class_of(f.label);
     e.metres = f.metres;
     e.tail = f.round_trip <= skip + 1.0;
@@ -251,8 +210,8 @@ Expect expect_for(Bench& b, const CaseFile& c, int p, int rate, double phase) {
 }
 
 // Class exactly, the distance within one tap plus 3 % of the true distance.
-// A failure names every pair that differs before the test stops.
-void check_results(Bench& b, const std::string& when, int rate, const std::array<Expect, kPairs>& expect,
+// Returns every pair that differs, so that one pair does not hide another.
+std::string check_results(Bench& b, const std::string& when, int rate, const std::array<Expect, kPairs>& expect,
                    const std::array<DiagResult, kPairs>& seen, const std::array<uint32_t, kPairs>& ga) {
   std::string failures;
   for (int p = 0; p < kPairs; ++p) {
@@ -294,21 +253,16 @@ void check_results(Bench& b, const std::string& when, int rate, const std::array
     b.note(line + text);
     failures += (failures.empty() ? "" : " | ") + line;
   }
-  b.check(failures.empty(), failures);
+  return failures;
 }
 
 // ============================================================================
 // QUIET training
 // ============================================================================
 
-// QUIET strobes: HOLD and QSET at their reset lengths (320 strobes), then
-// 48,000 symbols of QCAN at the reset CANC_Q. By then every echo tap is
-// within 5 % of the rate's smallest mismatch threshold of its final value at
-// every rate of both builds (bit-exact model, noisy channel, seed 3), except
-// near a reflection cut off at the last tap, whose uncancelled part keeps the
-// taps there moving. 32,000 symbols left errors of up to 256 at 10G and 166
-// at 5G in the ap build, and smaller step shifts did not settle.
-int64_t quiet_strobes() { return 320 + 48000 / kLanes; }
+// QUIET runs HOLD and QSET at their reset lengths (320 strobes), then
+// 48,000 symbols of QCAN at the reset CANC_Q (diag_quiet_settle).
+constexpr int64_t kQcanSymbols = 48000;
 
 struct Setup {
   const char* file;
@@ -330,7 +284,7 @@ CaseFile load_named(Bench& b, const std::string& name) {
 
 // The AGC stays off, so each pair keeps the gain written here through the
 // training and the scan.
-void quiet_train(Bench& b, const CaseFile& c, const Setup& s) {
+void quiet_train(Bench& b, const CaseFile& c, const Setup& s, int64_t qcan_symbols = kQcanSymbols) {
   bring_up(b, s.rate);
   use_channel(b, c, true);
   b.afe->config().skew = s.skew;
@@ -339,7 +293,7 @@ void quiet_train(Bench& b, const CaseFile& c, const Setup& s) {
 
   b.partner.set_mode(PartnerMode::kSilent);
   b.set_mode(kQuiet);
-  b.run_strobes(static_cast<uint64_t>(quiet_strobes()));
+  b.run_strobes(static_cast<uint64_t>(320 + qcan_symbols / kLanes));
   const uint32_t phase = b.read(DK_REG_SUPER_STATUS) & DK_SUPER_STATUS_PHASE_MASK;
   b.check(phase == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
 }
@@ -355,7 +309,8 @@ void quiet_scan(Bench& b, const Setup& s) {
   quiet_train(b, c, s);
   check_reset_settings(b, s.rate);
   const auto seen = run_scan(b, 0xF);
-  check_results(b, "quiet", s.rate, expectations(b, c, s), seen, s.ga);
+  const std::string failures = check_results(b, "quiet", s.rate, expectations(b, c, s), seen, s.ga);
+  b.check(failures.empty(), failures);
 }
 
 // ============================================================================
@@ -373,7 +328,7 @@ void quiet_and_data(Bench& b, const char* file, int rate) {
   quiet_train(b, c, s);
   const auto expect = expectations(b, c, s);
   const auto quiet = run_scan(b, 0xF);
-  check_results(b, "quiet", rate, expect, quiet, quiet_ga);
+  std::string failures = check_results(b, "quiet", rate, expect, quiet, quiet_ga);
 
   // the case's coefficients at unit gain, loaded with adaptation stopped
   b.write(DK_REG_ADAPT_CTRL, 0);
@@ -387,13 +342,63 @@ void quiet_and_data(Bench& b, const char* file, int rate) {
   b.check(phase == DK_PHASE_DTRK, "schedule not in DTRK in DATA");
   const RxStats stats = analyze_data(b, c, first_slot, true);
   b.figure("data_symbol_errors", static_cast<double>(stats.errors), "");
+  for (int p = 0; p < kPairs; ++p) b.figure("data_snr_pair" + std::to_string(p), stats.snr[p], "dB");
+  b.check(stats.symbols > 0 && stats.errors == 0, std::to_string(stats.errors) + " symbol errors in DATA before the scan");
 
   const auto data = run_scan(b, 0xF);
-  check_results(b, "data", rate, expect, data, kUnitGain);
+  const std::string data_failures = check_results(b, "data", rate, expect, data, kUnitGain);
+  if (!data_failures.empty()) failures += (failures.empty() ? "" : " | ") + data_failures;
   for (int p = 0; p < kPairs; ++p) {
     const double limit = metres_per_tap(rate) + 0.03 * expect[p].metres;
-    b.check(std::fabs(quiet[p].dist_cm - data[p].dist_cm) / 100.0 <= limit,
-            "pair " + std::to_string(p) + " distance moved from QUIET to DATA beyond the tolerance");
+    if (quiet[p].code != data[p].code)
+      failures += " | pair " + std::to_string(p) + " class " + class_name(quiet[p].code) + " in QUIET, " +
+                  class_name(data[p].code) + " in DATA";
+    else if (std::fabs(quiet[p].dist_cm - data[p].dist_cm) / 100.0 > limit)
+      failures += " | pair " + std::to_string(p) + " distance moved from QUIET to DATA beyond the tolerance";
+  }
+  b.check(failures.empty(), failures);
+}
+
+// ============================================================================
+// QUIET length
+// ============================================================================
+
+// Largest echo tap error at unit gain against the channel, read with
+// adaptation stopped. Taps up to the rate's first scanned tap are left out,
+// because the scan never compares them with a threshold.
+double settle_error(Bench& b, const char* file, int rate, int64_t qcan_symbols) {
+  const CaseFile c = load_named(b, file);
+  const Setup s = {file, rate, kPairGain, kNoSkew};
+  quiet_train(b, c, s, qcan_symbols);
+  b.write(DK_REG_ADAPT_CTRL, 0);
+  b.run(16);
+  const int first = 8 + static_cast<int>((reg::diag_reset(rate).window >> 16) & 0xFF);
+  double worst = 0.0;
+  for (int p = 0; p < kPairs; ++p) {
+    const double gain = s.ga[p] / 1048576.0;
+    for (int k = first; k < kEchoTaps; ++k) {
+      const double seen = sign18(b.coef_read(reg::echo_word(p, k)) >> 8);
+      const double ideal = response_at(b.channel.echo[p], b.channel.osr, k - 6) * 65536.0 * gain;
+      worst = std::max(worst, std::fabs(seen - ideal) / gain);
+    }
+  }
+  return worst;
+}
+
+// The fault cases b hold no reflection past the last tap. The QCAN length of
+// the scan tests must leave every tap within 10 % of the rate's smallest
+// mismatch threshold, and 40,000 symbols is reported as the next shorter.
+void quiet_settle(Bench& b, const std::vector<int>& rates) {
+  for (int rate : rates) {
+    const std::string file = std::string("fault_") + rate_name(rate) + "_b" + (kApBuild ? "_ap" : "");
+    const double limit = 0.10 * mismatch_of(reg::diag_reset(rate), 7);
+    for (int64_t symbols : {int64_t{40000}, kQcanSymbols}) {
+      const double error = settle_error(b, file.c_str(), rate, symbols);
+      b.figure(std::string("tap_error_") + rate_name(rate) + "_" + std::to_string(symbols), error, "Fe");
+      if (symbols == kQcanSymbols)
+        b.check(error <= limit, std::string("echo tap error ") + std::to_string(error) + " at " + rate_name(rate) +
+                                    " after the QCAN of the scan tests, limit " + std::to_string(limit));
+    }
   }
 }
 
@@ -426,6 +431,10 @@ TB_TEST(diag_normal_100m_5g) { quiet_scan(b, {"ch_100m_5g", k5G, kUnitGain, kNoS
 TB_TEST(diag_normal_100m_2g5) { quiet_scan(b, {"ch_100m_2g5", k2G5, kUnitGain, kNoSkew}); }
 TB_TEST(diag_normal_55m_2g5_ap) { quiet_scan(b, {"ch_55m_2g5", k2G5, kUnitGain, kNoSkew}); }
 TB_TEST(diag_normal_100m_5g_ap) { quiet_scan(b, {"ch_100m_5g", k5G, kUnitGain, kNoSkew}); }
+
+// QCAN length of the scan tests
+TB_TEST(diag_quiet_settle) { quiet_settle(b, {k10G, k5G, k2G5}); }
+TB_TEST(diag_quiet_settle_ap) { quiet_settle(b, {k5G, k2G5}); }
 
 // the same sections in QUIET and in DATA
 TB_TEST(diag_live_10g) { quiet_and_data(b, "fault_10g_live", k10G); }
