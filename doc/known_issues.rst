@@ -89,6 +89,35 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
+   * - ``diag_10g_a``
+     - Pair 3 holds a 1 m section of 120 ohm at 8.0 m and reports no
+       reflection. On the channel's echo taps at unit gain its peak falls
+       between taps 70 and 71 (1,570 and 2,483), below ``MISMATCH[1]`` of
+       2,725. The reset mismatch thresholds lie near 0.07 of a full
+       reflection at the far end of each segment (Interface Specification,
+       section 16.3), so a section with a reflection coefficient of 0.09 to
+       0.11 clears them by at most 1.7 times and falls below them when the
+       sampling phase splits its peak. The design and the bit-exact model
+       agree, and the scan rule applied to the taps read back gives the same
+       class.
+   * - ``diag_normal_100m_5g``, ``diag_normal_100m_5g_ap``
+     - On the terminated 100 m 5G channel pair 1 reports high impedance at
+       the first scanned tap (tap 15, 1.78 m) with ``TAIL``. The channel
+       model places a connector of pair 1 at 1.8 m with a reflection
+       coefficient of about 0.045, which lands on the first scanned tap.
+       With the analog gain of the 100 m case it reaches 1.12 times
+       ``MISMATCH[0]`` in the full build (1.05 times on the ideal taps of the
+       ap build). The 30 m and 55 m cases and the 100 m 2.5G case stay below
+       0.91 times.
+   * - ``diag_5g_b_ap``
+     - Pair 3 holds a 1 m section of 80 ohm at 12.0 m. Its first, negative
+       reflection stays below the mismatch threshold, while the positive
+       reflection of the section's far end clears it, so the pair reports
+       high impedance at 13.0 m (bit-exact model).
+   * - ``diag_live_5g_ap``
+     - Pair 2, a 1 m section of 120 ohm at 20.0 m, peaks at 1,469 on the
+       ideal taps at unit gain against ``MISMATCH[4]`` of 1,796 in the ap
+       build and reports no reflection (bit-exact model).
 
 3 Missed targets and open weaknesses
 ====================================
@@ -102,6 +131,27 @@ weaknesses found by probes and by reasoning.
 
    * - Item
      - Description
+   * - Diagnostic thresholds for short sections
+     - The reset mismatch thresholds leave the 1 m sections of 120 and 80
+       ohm of the fault cases between 0.9 and 1.7 times the threshold on the
+       channel's taps (``dv/py/diag_expect.py``), so such a section is found
+       or missed depending on its distance and the sampling phase. Opens and
+       shorts clear the fault threshold by 1.75 to 3.1 times at every rate
+       of both builds.
+   * - Diagnostic reflections past the last tap
+     - The part of a reflection beyond the canceller window is never
+       cancelled and keeps the taps near the end of the window moving by up
+       to about 940 at 10G and 520 at 5G (unit gain, reset ``CANC_Q``),
+       which is above the mismatch thresholds of the last segment. A
+       bit-exact model run with a QCAN shorter than that of the tests
+       reported an open at the 5G reach limit as low impedance at tap 252
+       from such a run. The tests at the reach limit pass with their QCAN of
+       48,000 symbols on one seed.
+   * - Diagnostic scans in DATA
+     - ``diag_live_*`` start DATA from the case's coefficients at unit gain
+       instead of training through TRAIN, and set the QUIET gain by a write
+       to ``GA`` with the AGC off instead of letting the AGC settle. Each
+       diagnostic test runs one noisy seed.
    * - Adaptive SNR with a data seed
      - ``make test`` runs each adaptive case on one data seed. The five-seed
        runs of ``make test-long`` were run on the bit-exact model standing in

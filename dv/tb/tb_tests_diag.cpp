@@ -219,10 +219,6 @@ std::string check_results(Bench& b, const std::string& when, int rate, const std
     const DiagResult& r = seen[p];
     const std::string tag = when + "_pair" + std::to_string(p);
     b.figure(tag + "_class", r.code, "");
-    b.figure(tag + "_dist", r.dist_cm / 100.0, "m");
-    b.figure(tag + "_tap", r.tap, "");
-    b.figure(tag + "_hyb_tap", r.hybrid_tap, "");
-    b.figure(tag + "_peak", r.peak, "Fe");
 
     std::vector<std::string> wrong;
     if (r.code != e.code) wrong.push_back(std::string("class ") + class_name(r.code) + ", expected " + class_name(e.code));
