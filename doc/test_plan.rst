@@ -550,8 +550,9 @@ lengths tried it is the shortest after which every scanned echo tap lies
 within 10 % of the rate's smallest mismatch threshold of its value on the
 channel, at every rate of both builds. ``diag_quiet_settle`` (``make
 test-long``) checks this on the fault cases ``b`` and reports the error
-after 40,000 symbols too, which exceeded the limit at 10G on the bit-exact
-model (91 against 80). A smaller ``CANC_Q`` left errors above 1,000. Taps
+after 40,000 symbols too. In the full build the errors after 40,000 and
+48,000 symbols were 84 and 35 at 10G (limit 80), 86 and 28 at 5G (limit 42)
+and 60 and 16 at 2.5G (limit 18). A smaller ``CANC_Q`` left errors above 1,000. Taps
 near a reflection that runs past the last tap keep moving at about the size
 of the farthest thresholds, because the part beyond the window is never
 cancelled. ``dv/py/diag_expect.py``
