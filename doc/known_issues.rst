@@ -113,11 +113,13 @@ list is the authority, and this section groups its entries.
      - Pair 3 holds a 1 m section of 80 ohm at 12.0 m. Its first, negative
        reflection stays below the mismatch threshold, while the positive
        reflection of the section's far end clears it, so the pair reports
-       high impedance at 13.0 m (bit-exact model).
+       high impedance at 13.0 m. The design and the bit-exact model agree.
    * - ``diag_live_5g_ap``
      - Pair 2, a 1 m section of 120 ohm at 20.0 m, peaks at 1,469 on the
        ideal taps at unit gain against ``MISMATCH[4]`` of 1,796 in the ap
-       build and reports no reflection (bit-exact model).
+       build and reports no reflection in QUIET and in DATA. The other three
+       pairs give the same class and distance in both scans. The design and
+       the bit-exact model agree.
 
 3 Missed targets and open weaknesses
 ====================================

@@ -550,12 +550,26 @@ lengths tried it is the shortest after which every scanned echo tap lies
 within 10 % of the rate's smallest mismatch threshold of its value on the
 channel, at every rate of both builds. ``diag_quiet_settle`` (``make
 test-long``) checks this on the fault cases ``b`` and reports the error
-after 40,000 symbols too. In the full build the errors after 40,000 and
-48,000 symbols were 84 and 35 at 10G (limit 80), 86 and 28 at 5G (limit 42)
-and 60 and 16 at 2.5G (limit 18). A smaller ``CANC_Q`` left errors above 1,000. Taps
-near a reflection that runs past the last tap keep moving at about the size
-of the farthest thresholds, because the part beyond the window is never
-cancelled. ``dv/py/diag_expect.py``
+after 40,000 symbols too. The table below gives the errors of one run
+(seed 42), of which only 5G in the ap build met its limit after 40,000
+symbols.
+
+.. table:: Largest scanned echo tap error after QCAN, unit gain (``make test-long``)
+
+   =====  =====  =====  ===============  ===============
+   Build  Rate   Limit  40,000 symbols   48,000 symbols
+   =====  =====  =====  ===============  ===============
+   full   10G    80     84               35
+   full   5G     42     86               28
+   full   2.5G   18     60               16
+   ap     5G     115    85               57
+   ap     2.5G   62     66               21
+   =====  =====  =====  ===============  ===============
+
+A smaller ``CANC_Q``, tried in a probe outside the suite, left larger
+errors after the same QCAN. Taps near a reflection that runs past the last
+tap keep moving at about the size of the farthest thresholds, because the
+part beyond the window is never cancelled. ``dv/py/diag_expect.py``
 applies the scan rule with the reset settings to the ideal echo taps of a
 case and prints each fault's peak against its thresholds.
 
