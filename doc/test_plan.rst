@@ -520,9 +520,10 @@ own tests.
        the hybrid tap must lie within one tap of the largest echo sample of
        the window. The fault at the first scanned tap must carry ``TAIL``,
        the one at the reach limit ``CUT``, and no other fault a flag. In
-       ``diag_2g5_b`` pair 0 is sampled 1.7 symbols late and pair 3 1.7
-       symbols early, so an origin that did not follow the hybrid peak would
-       put the short at 4.1 m on pair 0 0.87 m off.
+       ``diag_2g5_b`` pair 0 is sampled 2 symbols late and pair 3 1.7
+       symbols early. The hybrid peak of pair 0 moves by two taps, so an
+       origin that did not follow it would put the short at 4.1 m 1.02 m
+       off, beyond the tolerance of 0.63 m.
    * - ``diag_normal_<length>m_<rate>``
      - The same training and scan on the terminated 30 m 10G, 55 m 5G,
        100 m 5G and 100 m 2.5G cases, and on the 55 m 2.5G and 100 m 5G

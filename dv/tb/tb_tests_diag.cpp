@@ -414,9 +414,10 @@ TB_TEST(diag_5g_a_ap) { quiet_scan(b, {"fault_5g_a_ap", k5G, kPairGain, kNoSkew}
 TB_TEST(diag_5g_b_ap) { quiet_scan(b, {"fault_5g_b_ap", k5G, kPairGain, kNoSkew}); }
 TB_TEST(diag_2g5_a_ap) { quiet_scan(b, {"fault_2g5_a_ap", k2G5, kPairGain, kNoSkew}); }
 
-// Pair 0 locks 1.7 symbols late and pair 3 1.7 symbols early. At 2.5G that
-// moves a fixed origin by 0.87 m, more than the tolerance at 4.1 m.
-constexpr std::array<int, kPairs> kPhaseSkew = {-1741, 0, 0, 1741};
+// Pair 0 is sampled 2 symbols late and pair 3 1.7 symbols early. The hybrid
+// peak of pair 0 moves from tap 8 to tap 10, so an origin that stayed at
+// tap 8 would put its short at 4.1 m 1.02 m off, beyond the 0.63 m allowed.
+constexpr std::array<int, kPairs> kPhaseSkew = {-2048, 0, 0, 1741};
 TB_TEST(diag_2g5_b) { quiet_scan(b, {"fault_2g5_b", k2G5, kPairGain, kPhaseSkew}); }
 TB_TEST(diag_2g5_b_ap) { quiet_scan(b, {"fault_2g5_b_ap", k2G5, kPairGain, kPhaseSkew}); }
 
