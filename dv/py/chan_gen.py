@@ -484,11 +484,11 @@ def fault_echo(grid, faults, logs, taps):
 # Each case holds one fault per pair over the base case's cable, NEXT and
 # noise. Distances are measured along the pair.
 FAULT_CASES = {
-    "fault_10g_a":    ("10g", "full", 30, [Fault(0, "open", 1.78), Fault(1, "short", 14.0),
+    "fault_10g_a":    ("10g", "full", 30, [Fault(0, "open", 1.91), Fault(1, "short", 14.0),
                                            Fault(2, "open", 31.35), Fault(3, "section", 8.0, 120.0)]),
     "fault_10g_b":    ("10g", "full", 30, [Fault(0, "short", 2.5), Fault(1, "open", 19.0),
                                            Fault(2, "short", 27.0), Fault(3, "section", 16.0, 80.0)]),
-    "fault_5g_a":     ("5g", "full", 30, [Fault(0, "open", 1.78), Fault(1, "short", 28.0),
+    "fault_5g_a":     ("5g", "full", 30, [Fault(0, "open", 2.04), Fault(1, "short", 28.0),
                                           Fault(2, "open", 62.7), Fault(3, "section", 15.0, 120.0)]),
     "fault_5g_b":     ("5g", "full", 30, [Fault(0, "short", 2.6), Fault(1, "open", 38.0),
                                           Fault(2, "short", 53.0), Fault(3, "section", 30.0, 80.0)]),
@@ -496,7 +496,7 @@ FAULT_CASES = {
                                            Fault(2, "open", 125.4), Fault(3, "section", 20.0, 120.0)]),
     "fault_2g5_b":    ("2g5", "full", 30, [Fault(0, "short", 4.1), Fault(1, "open", 75.0),
                                            Fault(2, "short", 105.0), Fault(3, "section", 40.0, 80.0)]),
-    "fault_5g_a_ap":  ("5g", "ap", 30, [Fault(0, "open", 1.78), Fault(1, "short", 14.0),
+    "fault_5g_a_ap":  ("5g", "ap", 30, [Fault(0, "open", 2.04), Fault(1, "short", 14.0),
                                         Fault(2, "open", 30.1), Fault(3, "section", 8.0, 120.0)]),
     "fault_5g_b_ap":  ("5g", "ap", 30, [Fault(0, "short", 2.6), Fault(1, "open", 20.0),
                                         Fault(2, "short", 26.0), Fault(3, "section", 12.0, 80.0)]),
