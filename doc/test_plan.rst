@@ -544,7 +544,72 @@ own tests.
        rule, acknowledges, rate-change flushes, counts of 0 and counts beyond
        16 bits, and seeded random runs with live register changes. Both
        builds, every rate.
+   * - ``diag_<rate>_a``, ``diag_<rate>_b``
+     - Cable diagnostics at every rate of both builds (``_ap`` on the ap
+       build). The generator's fault cases put one fault per pair over the
+       30 m case: an open and a short at three or more distances across the
+       rate's reach, a 1 m section of 120 ohm and one of 80 ohm. QUIET runs
+       with a silent partner, the AGC off and a different gain per pair
+       (1.0, 1.5, 0.75 and 1.25), then the four pairs are scanned with the
+       reset settings, whose values are read and checked first. The class
+       must equal the true class, the distance must lie within one tap plus
+       3 % of the true distance, ``DIAG_GA`` must equal the written gain, and
+       the hybrid tap must lie within one tap of the largest echo sample of
+       the window. The fault at the first scanned tap must carry ``TAIL``,
+       the one at the reach limit ``CUT``, and no other fault a flag. In
+       ``diag_2g5_b`` pair 0 is sampled 2 symbols late and pair 3 1.7
+       symbols early. The hybrid peak of pair 0 moves by two taps, so an
+       origin that did not follow it would put the short at 4.1 m 1.02 m
+       off, beyond the tolerance of 0.63 m.
+   * - ``diag_normal_<length>m_<rate>``
+     - The same training and scan on the terminated 30 m 10G, 55 m 5G,
+       100 m 5G and 100 m 2.5G cases, and on the 55 m 2.5G and 100 m 5G
+       cases of the ap build: class no reflection with ``TAP``, ``DIST``,
+       ``PEAK`` and both flags at 0 on every pair.
+   * - ``diag_quiet_settle`` (``make test-long``)
+     - The largest error of the scanned echo taps at unit gain against the
+       channel after 40,000 and 48,000 symbols of QCAN on the fault cases
+       ``b`` at every rate of both builds, which must lie within 10 % of the
+       rate's smallest mismatch threshold after 48,000 symbols.
+   * - ``diag_live_10g``, ``diag_live_5g_ap``
+     - One 1 m section of 120 or 80 ohm per pair between 5 and 20 m. The
+       pairs are scanned in QUIET at a gain of 2.25 and again in DATA at unit
+       gain, after 8,192 symbols with the partner sending, the cancellers
+       adapting from the case's coefficients and no symbol error. Both scans
+       must give the true class and a distance within the tolerance, and the
+       two distances must agree within it.
 
+
+The diagnostic tests take their expected values from the true fault
+positions that the channel generator writes into each fault case (metres
+and round-trip symbols), never from a scan. QUIET runs 320 strobes of HOLD
+and QSET and then 48,000 symbols of QCAN at the reset ``CANC_Q``. Of the
+lengths tried it is the shortest after which every scanned echo tap lies
+within 10 % of the rate's smallest mismatch threshold of its value on the
+channel, at every rate of both builds. ``diag_quiet_settle`` (``make
+test-long``) checks this on the fault cases ``b`` and reports the error
+after 40,000 symbols too. The table below gives the errors of one run
+(seed 42), of which only 5G in the ap build met its limit after 40,000
+symbols.
+
+.. table:: Largest scanned echo tap error after QCAN, unit gain (``make test-long``)
+
+   =====  =====  =====  ===============  ===============
+   Build  Rate   Limit  40,000 symbols   48,000 symbols
+   =====  =====  =====  ===============  ===============
+   full   10G    80     84               35
+   full   5G     42     86               28
+   full   2.5G   18     60               16
+   ap     5G     115    85               57
+   ap     2.5G   62     66               21
+   =====  =====  =====  ===============  ===============
+
+A smaller ``CANC_Q``, tried in a probe outside the suite, left larger
+errors after the same QCAN. Taps near a reflection that runs past the last
+tap keep moving at about the size of the farthest thresholds, because the
+part beyond the window is never cancelled. ``dv/py/diag_expect.py``
+applies the scan rule with the reset settings to the ideal echo taps of a
+case and prints each fault's peak against its thresholds.
 
 3 Mutants
 =========
