@@ -215,6 +215,13 @@ weaknesses found by probes and by reasoning.
        ``super-007``) run against the unit testbenches, which are faster than
        the top-level recovery tests. Four rows are a small sample of the
        recovery rules, and each was killed by many cases at once.
+   * - Unit bench of the DFE
+     - The unit bench of ``dk_ffe`` and ``dk_dfe`` (``make test-eq``) checks
+       the DFE taps only after an initialization, and the summing point only
+       through the gain measure, which takes the signs of the design's own
+       decisions. ``dfe-001`` to ``dfe-003`` survived on it in a trial run of
+       those rows, so they run on ``sat_update_counts``, where the
+       comparison with the model kills each of them.
    * - Impulse bursts and the saturation rule
      - A full-scale 2,000-symbol burst raises no saturation event in DATA on
        any channel case, because the receive path has headroom for a
@@ -303,17 +310,21 @@ weaknesses found by probes and by reasoning.
        ``dk_echo``, ``dk_next``, the whole ``dk_thp``, ``dk_ckpt``,
        ``dk_super`` and ``dk_regs`` have figures.
    * - CI time
-     - The last CI run took 2,958 s of wall time on an 8-core machine,
-       against a budget of 30 minutes, and a whole run takes about 210 CPU
-       minutes, over the budget of 200. The harness builds with coverage
-       compile a few very large generated files one core each, the 10G
-       adaptive tests train for 120,000 vectors, and the suite shares the
-       cores with the mutant table. A schedule that ran the suite and the
-       mutant table from one pool of job slots, with harnesses at -O1 and
-       mutant copies verilated without DFG, was tried once on a clean clone
-       beside a layout run and took 76 min 21 s and 302.1 CPU minutes, so it
-       was not taken. On a 2-core machine a run would take about 110
-       minutes, close to the 120-minute limit of a landing.
+     - A run of ``.ci/run`` on a clean clone limited to two cores passed in
+       88 min 20 s, within the two-core limit of 100 minutes, and took 168.5
+       CPU minutes, over the limit of 150 (README, Running). That run had the
+       unit benches of the mutant copies compiled without the cache and five
+       rows on their earlier tests, both changed since and measured only row
+       by row (for example ``ckpt-001`` in 9 instead of 29 CPU seconds). The
+       30-minute limit on 8 cores has not been measured on an idle machine.
+       The largest parts are the suite on the coverage harnesses (59.0 CPU
+       minutes), the harness builds and unit benches with coverage (about 33),
+       and in the mutant table the unmutated copy with its baseline tests
+       (about 16), the verilation of the whole design for each of the 21
+       top-level rows (51 CPU seconds when run alone) and the three rows whose
+       mutation changes the signals of the model (``rxcond-003``,
+       ``slicer-002``, ``regs-001``, 220 to 330 CPU seconds each, because
+       the whole model is compiled again). No test length was trimmed.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

@@ -108,13 +108,21 @@ Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines,
 
 ## Running
 
-The test command is `make lint elab tb-build formal coverage mutants`, which
-`.ci/run` calls after installing what it needs. It runs lint and
-elaboration side by side, builds both top-level harnesses with coverage while
-the proofs run, then runs the mutants beside the suite on half the cores
-each. The suite runs once, on the coverage builds, so `make coverage` gives
-both the test results of `make test` and the coverage figures. `.ci/run`
-prints its wall and CPU time at the end.
+The test command is `make lint elab formal coverage mutants`, which `.ci/run`
+calls after installing what it needs. Lint and elaboration run first. The
+proofs, `make coverage` and the mutant table then start together and share
+the cores. `make coverage` builds both top-level harnesses with coverage
+beside the unit benches and then runs the suite, so it gives both the test
+results of `make test` and the coverage figures. The suite runner starts the
+tests with the longest time limits first. `.ci/run` prints the wall and CPU
+time of each stage, the hit rate of its two compiler caches (one for the
+suite, benches and proofs, one for the mutant table) and, at the end, the
+wall and CPU time of the whole run against its limits.
+
+`.ci/run` installs NumPy and SciPy with pip. Where the first `python3` on
+`PATH` is the distribution's own Python, pip refuses (PEP 668), and
+`.ci/run` installs `python3-numpy` and `python3-scipy` with apt instead, or
+failing that, both packages into a virtual environment under `build/venv`.
 
 | Target | Does |
 |--------|------|
@@ -134,21 +142,25 @@ prints its wall and CPU time at the end.
 | `make gl-unit-<unit>` | Gate-level test of `dk_echo`, `dk_next`, `dk_ffe`, `dk_dfe` or `dk_thp_pair` at its layout size in its own bench |
 | `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
-The last CI run, of the previous release, took 2,958 s of wall time against
-a budget of 30 minutes and 200 CPU minutes (see `doc/known_issues.rst`).
-One run of this release's checks on a clean clone, on an 8-core machine with
-an empty HOME and a layout run of 9.3 GB beside it, used a job-pool schedule
-of `.ci/run` that is not part of this release, and took 76 min 21 s and
-302.1 CPU minutes while the machine ran short of memory. Its parts are in
-the table below. One mutant build stopped at its wall-clock limit in that
-run, so the mutant row is the result of the previous run of the table.
+The limits of `.ci/run` are 30 minutes of wall time on 8 cores, 150 CPU
+minutes, and 100 minutes of wall time on 2 cores. One run on 21 December 2026,
+on a clean clone with an empty HOME limited to two cores (`taskset -c 0,1`),
+passed in 88 min 20 s and 168.5 CPU minutes (user plus system), within the
+two-core limit and over the CPU limit. It ran an earlier state of the mutant
+table, in which the unit benches of the copies were compiled without the
+cache and `rxcond-001` to `rxcond-003`, `slicer-001` and `echo-001` still ran
+their earlier, longer tests. Its stages are given in the table below. The
+coverage figure is the total less the other stages, because the stage line of
+that run also counted the stages beside it.
 
 | Stage | Make target | Figure |
 |-------|-------------|--------|
-| Top-level tests on the coverage harnesses, 196 tests | `make coverage` | 79.8 CPU min, 193 passed, 3 known failures |
-| Proofs and their testbenches | `make formal` | 6 of 6 passed |
-| Mutant table, 41 rows | `make mutants` | 37 killed, 2 equivalent, 1 waived (`ffe-003`), `rxcond-003` stopped in its build (killed in the previous run) |
+| Lint and elaboration, both builds | `make lint elab` | 7.0 CPU min, passed |
+| Proofs and their testbenches | `make formal` | 4.8 CPU min, 6 of 6 passed |
+| Harness builds, unit benches and suite on coverage builds | `make coverage` | 92.2 CPU min |
+| Top-level tests on the coverage harnesses, 196 tests | `make coverage` | 59.0 CPU min, 193 passed, 3 known failures |
 | Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.4 % of branches, every cover point hit |
+| Mutant table, 41 rows | `make mutants` | 64.4 CPU min, 38 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 82.5 % |
 
 ## Measured results
 
