@@ -16,13 +16,13 @@
 # overrides (<param>=<value> joined by +).
 #
 # Harnesses of the copies are compiled at MUTANT_OPT (default -O0), and they
-# and the unit benches are verilated with MUTANT_VFLAGS (default -fno-dfg). The DFG pass numbers its
-# temporaries across the whole design, so with it nearly every mutation
-# changes the model headers and the copy recompiles the whole model. Without
-# it a mutation inside an expression changes only the files of its own logic,
-# and the compiler cache, filled by the unmutated copy, serves the rest. A
-# mutation that adds or removes signals (a generate condition, a width) still
-# recompiles everything.
+# and the unit benches are verilated with MUTANT_VFLAGS (default -fno-dfg).
+# The DFG pass numbers its temporaries across the whole design, so with it
+# nearly every mutation changes the model headers and the copy recompiles the
+# whole model. Without it a mutation inside an expression changes only the
+# files of its own logic, and the compiler cache, filled by the unmutated
+# copy, serves the rest. A mutation that adds or removes signals (a generate
+# condition, a width) still recompiles everything.
 #
 # Each row is applied to a private copy of rtl/. The rest of the repository is
 # linked into the copy, so the test target builds the mutated RTL.
@@ -79,9 +79,11 @@ export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$work}"
 # hash, and the precompiled header and include times that Verilator's
 # makefile produces anew in every copy are not compared.
 export CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
+
+# unit benches through the cache too
 OBJCACHE="$(command -v ccache || true)"
 export OBJCACHE
-export CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
 # The copies build without coverage and write no coverage data.
 export COVERAGE=0
