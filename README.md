@@ -169,13 +169,13 @@ value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
 | Fixed coefficients: largest SNR gap to the reference, all 30 DATA tests | 0.21 dB below | at most 0.5 dB | `make test` |
 | Fixed coefficients: echo and NEXT residual below the echo, noise-free 100 m, all rates (`canc_rates`) | 61.7 to 65.3 dB | at least 45 dB | `make test` |
 | Trained from reset with the presets and the register reset values, 100 m 10G, noise-free (`adapt_100m_10g`) | 31.76 to 34.10 dB, gap -0.27 to -0.07 dB, no symbol errors, export at TRAIN vector 37,962, no guard failure, `GUARD_GAIN_MEAS` 1,106 to 1,164 at the end of TRAIN | within 0.5 dB, no errors | `make test` |
-| Same, 100 m 10G with AWGN (`adapt_100m_10g_noisy`) | 28.73 to 30.87 dB, gap -0.15 to +0.06 dB (145 symbol errors, as the case is designed for about 30 dB) | within 0.5 dB | `make test` |
-| Same, 55 m 5G, noise-free and AWGN (`adapt_55m_5g`) | 45.97 to 47.42 dB, gap -0.21 to 0.00 dB, no symbol errors | within 0.5 dB | `make test` |
-| Same, 30 m 2.5G, noise-free and AWGN (`adapt_30m_2g5`) | 50.58 to 51.16 dB, gap -0.21 to -0.01 dB, no symbol errors | within 0.5 dB | `make test` |
+| Same, 100 m 10G with AWGN (`adapt_100m_10g_noisy`) | 28.82 to 30.85 dB, gap -0.15 to +0.03 dB (146 symbol errors, as the case is designed for about 30 dB) | within 0.5 dB | `make test` |
+| Same, 55 m 5G, noise-free and AWGN (`adapt_55m_5g`) | 45.97 to 47.49 dB, gap -0.14 to -0.04 dB, no symbol errors | within 0.5 dB | `make test` |
+| Same, 30 m 2.5G, noise-free and AWGN (`adapt_30m_2g5`) | 50.56 to 51.18 dB, gap -0.28 to -0.02 dB, no symbol errors | within 0.5 dB | `make test` |
 | Five data seeds per noise-free case, every length and rate (`make test-long`) | run on the bit-exact model only, before the review fixes of the Design Review, section 8: worst pair at 100 m 10G 31.92 dB (mean 31.95 dB), 100 m 5G ap 40.45 dB (40.49 dB), 30 m 2.5G 50.86 dB; the design was not run over five seeds (Known Issues) | within 0.5 dB | `make test-long` |
-| Steady-state SNR estimate, every adaptive test above | standard deviation at most 0.04 dB, drift when the older half of the window is dropped at most 0.10 dB | under 0.1 dB | `make test` |
+| Steady-state SNR estimate, every adaptive test above | standard deviation at most 0.04 dB, drift when the older half of the window is dropped at most 0.12 dB | under 0.1 dB | `make test` |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 10G (`adapt_100m_10g`) | 50.9 to 53.3 dB | at least 45 dB | `make test` |
-| Same, with impulse bursts during training (`adapt_impulse`) | 57.2 to 59.1 dB, SNR gap -0.26 dB or better | at least 45 dB | `make test` |
+| Same, with impulse bursts during training (`adapt_impulse`) | 57.3 to 59.3 dB, SNR gap -0.22 dB or better | at least 45 dB | `make test` |
 | Wrong lock (one-symbol-late preset, 55 m 10G) rejected by the export guard (`adapt_guard_late`) | no export, 3 restarts, then the full-retrain request; FFE main tap 7, `b1` 0.95 to 0.97; `GUARD_STATUS` 0x000300F0 (MAIN on every pair, 3 restarts) | never exported | `make test` |
 | Training limit restarts and stop (`adapt_train_limit`, full and ap) | 3 restarts at exactly `T_SETTLE + 256 * TRAIN_LIMIT` strobes apart, then the full-retrain request | as the Interface Specification, section 13.5 | `make test` |
 | Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.14 to 48.38 dB, gap -0.81 to -0.54 dB at the settled phase | within 0.5 dB | `make test` (known failure) |
@@ -198,9 +198,9 @@ The table below gives the same adaptive measurements in the ap build.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
-| Trained from reset with the presets and the register reset values, 100 m 5G, noise-free and AWGN (`adapt_100m_5g_ap`) | 38.85 to 41.22 dB, gap -0.22 to -0.03 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
-| Same, 100 m 2.5G, noise-free and AWGN (`adapt_100m_2g5_ap`) | 43.90 to 45.37 dB, gap -0.20 to -0.03 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
-| Echo and NEXT residual with adapted coefficients, noise-free 100 m 5G and 2.5G | 55.4 to 58.2 dB | at least 45 dB | `make test` |
+| Trained from reset with the presets and the register reset values, 100 m 5G, noise-free and AWGN (`adapt_100m_5g_ap`) | 38.84 to 41.26 dB, gap -0.25 to -0.05 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
+| Same, 100 m 2.5G, noise-free and AWGN (`adapt_100m_2g5_ap`) | 43.90 to 45.41 dB, gap -0.21 to +0.01 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
+| Echo and NEXT residual with adapted coefficients, noise-free 100 m 5G and 2.5G | 55.3 to 58.2 dB | at least 45 dB | `make test` |
 | Same, with impulse bursts during training (`adapt_impulse_ap`) | 55.4 to 58.3 dB | at least 45 dB | `make test` |
 
 
