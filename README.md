@@ -75,7 +75,9 @@ Built in this release:
   FFE held, a fixed preconditioner on the FFE update for the 100 m classes,
   and an export guard (cursor gain, main FFE tap, first DFE tap) that
   restarts training on a wrong lock and raises the full-retrain request
-  after a programmed number of restarts. The register reset values train
+  after a programmed number of restarts. The host reads each pair's cursor
+  gain measure, and the rules and pairs of the last guard failure with the
+  restart count in a status register. The register reset values train
   every channel case of both builds.
 - Timing: symbol strobe for every rate, Mueller-Muller detectors on unfolded
   values, a common second-order loop with per-pair offsets, circular phase
