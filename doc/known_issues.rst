@@ -53,8 +53,8 @@ list is the authority, and this section groups its entries.
    * - ``adapt_timing``, ``adapt_wander``
      - With the timing loop held in TDFE and during the anneal (Interface
        Specification, section 13.2) and the loop shifts given there, pair 0
-       of the 30 m 10G channel settles 0.60 dB below the NumPy reference at
-       its settled phase (48.38 against 48.98 dB). The design and the
+       of the 30 m 10G channel settles 0.59 dB below the NumPy reference at
+       its settled phase (48.39 against 48.98 dB). The design and the
        bit-exact model agree. The NumPy reference runs at fixed phases and
        does not model the loop. ``adapt_wander`` (``make test-long``) failed
        in the bit-exact model with the loop released from the TDFE entry

@@ -180,7 +180,7 @@ value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
 | Same, with impulse bursts during training (`adapt_impulse`) | 57.3 to 59.3 dB, SNR gap -0.22 dB or better | at least 45 dB | `make test` |
 | Wrong lock (one-symbol-late preset, 55 m 10G) rejected by the export guard (`adapt_guard_late`) | no export, 3 restarts, then the full-retrain request; FFE main tap 7, `b1` 0.95 to 0.97; `GUARD_STATUS` 0x000300F0 (MAIN on every pair, 3 restarts) | never exported | `make test` |
 | Training limit restarts and stop (`adapt_train_limit`, full and ap) | 3 restarts at exactly `T_SETTLE + 256 * TRAIN_LIMIT` strobes apart, then the full-retrain request | as the Interface Specification, section 13.5 | `make test` |
-| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.14 to 48.38 dB, gap -0.81 to -0.54 dB at the settled phase | within 0.5 dB | `make test` (known failure) |
+| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.13 to 48.39 dB, gap -0.80 to -0.55 dB at the settled phase | within 0.5 dB | `make test` (known failure) |
 | Canceller tracking time constant in DATA at the reset `CANC_D` 13 (`canc_track_rate_10g`, `canc_track_rate_5g_ap`) | 596,000 to 653,000 symbols at 10G, 834,000 to 911,000 at 5G ap | within 25 % of the Interface Specification, section 12.4 | `make test` |
 | Canceller return after a 1 dB echo step and a slow echo drift in DATA, every rate of both builds (`canc_track_step_*`, `canc_track_drift_*`) | residual back to at least 45 dB below the echo after 541,000 to 672,000 symbols for the step and 319,000 to 455,000 after the drift, at `CANC_D` 10 | at least 45 dB, SNR within 0.5 dB | `make test-long` |
 | Slave training within the residual frequency error budget, 10G and 2.5G (`train_slave_budget_*`, `train_slave_drift_*`) | export, no symbol errors; largest phase error in TRAIN 11.0 codes at 10G | as the Interface Specification, section 13.2 | `make test` |
