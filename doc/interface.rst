@@ -2399,8 +2399,12 @@ were sized on the ideal echo taps of the project's channel models, with the
 hybrid peak at tap 8. Each mismatch threshold is the geometric mean of the
 largest scanned tap of the terminated 30, 55 and 100 m channels in the segment
 and the smallest peak of a 1 m section of 120 or 80 ohm placed in it, and at
-least 0.6 of that peak. Each fault threshold is the geometric mean of the
-largest section peak and the smallest open or short peak in the segment.
+least 0.6 of that peak. In segments 5 to 7 of the full build the mismatch
+threshold is kept near 0.07 of a full reflection at the far end of the
+segment instead, because the part of a reflection beyond the last tap moves
+the trained taps there by more than the sections reach. Each fault threshold
+is the geometric mean of the largest section peak and the smallest open or
+short peak in the segment.
 
 .. table:: Reset thresholds, MISMATCH / FAULT
 
@@ -2412,9 +2416,9 @@ largest section peak and the smallest open or short peak in the segment.
    2        1859 / 11778  1073 / 8436   569 / 5158    2009 / 11789  1096 / 9039
    3        1498 / 9522   672 / 5947    351 / 3328    1546 / 10525  946 / 7444
    4        867 / 7384    490 / 4193    181 / 2365    1163 / 9170   748 / 5912
-   5        741 / 5533    419 / 3327    157 / 1716    1073 / 7829   569 / 4558
-   6        558 / 4439    334 / 2744    114 / 1249    819 / 6567    423 / 3478
-   7        518 / 4010    277 / 2229    85 / 905      762 / 5775    391 / 2955
+   5        1003 / 5533   643 / 3327    298 / 1716    1073 / 7829   569 / 4558
+   6        873 / 4439    512 / 2744    230 / 1249    819 / 6567    423 / 3478
+   7        803 / 4010    416 / 2229    183 / 905     762 / 5775    391 / 2955
    =======  ============  ============  ============  ============  ============
 
 16.4 Scan sequence and cycles

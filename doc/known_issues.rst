@@ -356,12 +356,25 @@ weaknesses found by probes and by reasoning.
        channel models scale the analog gain per case (0.90 to 1.34 at 10G,
        0.80 to 1.16 at 5G, 0.72 to 0.96 at 2.5G). Sized with the terminated
        channels at their own gain and the 1 m sections at the 30 m gain, the
-       mismatch thresholds clear the largest terminated tap and fall below
-       the smallest section peak by at least 1.19 times in every segment, and
-       the fault thresholds sit 2.0 to 2.6 times from both the sections and
-       the opens and shorts. The echo of
-       the channel models ends at 300 ns, so beyond it the mismatch threshold
-       rests on the 0.6 rule alone.
+       mismatch thresholds of segments 0 to 4 clear the largest terminated
+       tap and fall below the smallest section peak by at least 1.19 times,
+       and the fault thresholds sit 2.0 to 2.6 times from both the sections
+       and the opens and shorts. In segments 5 to 7 of the full build the
+       mismatch thresholds stay near 0.07 of a full reflection, because lower
+       values let the taps moved by an open at the reach limit start an early
+       run (``diag_10g_a``, ``diag_5g_a`` and ``diag_2g5_a`` failed that way).
+       There a 1 m section clears them by only 1.06 to 1.11 times at 10G and
+       5G, and at 2.5G it stays below them (20 to 30 percent), so such
+       sections beyond about 80 m at 2.5G are not found. The echo of the
+       channel models ends at 300 ns, so beyond it the terminated channels
+       set no bound.
+   * - Diagnostic fault just before the first scanned tap
+     - A reflection whose peak falls a tap or two before the first scanned
+       tap starts the run on its trailing lobe, which can have the opposite
+       sign. An open at 1.78 m was reported as low impedance on the first
+       scanned tap, so with ``TAIL``, at 10G and 5G once the reset ``SKIP``
+       moved that tap to 1.9 m and 2.0 m. ``TAIL`` marks such a result as
+       doubtful.
    * - Diagnostic origin near a fault
      - The origin is the largest tap of the hybrid window. An open or short
        whose reflection falls inside the window and exceeds the hybrid's own
