@@ -911,8 +911,8 @@ finding without a fix is also listed in the known issues.
    * - T15
      - low
      - A preset write in DATA abandons a running snapshot, although presets are not checkpointed.
-     - None in this release.
-     - Not tested
+     - A window write to an FFE or DFE preset word leaves a running snapshot alone, and a write to any other word, unmapped ones included, still abandons it (Interface Specification, section 14.5). The bit-exact model follows the same rule.
+     - ``recov_snap_preset``, ``recov_snap_preset_ap``, case ``preset_write`` of ``make test-ckpt``
    * - T16
      - low
      - ``RESTART_LIMIT`` allows at most 15 restarts in one TRAIN.

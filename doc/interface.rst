@@ -1783,13 +1783,16 @@ of cycle ``u_k + 4``. In cycle ``u_(W-1) + 4`` the snapshot completes:
 
 A snapshot is abandoned in a cycle ``a`` in which any of the following holds:
 an ``abandon`` or ``invalidate`` command, a ``rb_start`` command, an APB write
-request raised by ``dk_regs``, a flush, or a current mode that differs from
-the current mode of the cycle before (the cycle after a strobe cycle that
-samples a new mode). From cycle ``a`` on, no read is granted and no RAM word
-is written, the bank becomes EMPTY at the end of ``a`` and ``snap_abandon`` is
-raised in ``a``. An abandon in the completion cycle wins,
-so the last word is not written. The supervisor raises ``abandon`` for a
-flagged vector and for an MSE outside its margin.
+request raised by ``dk_regs`` to any word other than an FFE or DFE preset
+(``p*0x400 + 0x1E0 + k`` with ``k < 24``, ``p*0x400 + 0x340 + k`` with ``k``
+from 1 to 48), a flush, or a current mode that differs from the current mode
+of the cycle before (the cycle after a strobe cycle that samples a new mode).
+A preset write is exempt because the presets are not saved (section 14.2),
+and a write to an unmapped word still abandons the snapshot. From cycle
+``a`` on, no read is granted and no RAM word is written, the bank becomes
+EMPTY at the end of ``a`` and ``snap_abandon`` is raised in ``a``. An abandon
+in the completion cycle wins, so the last word is not written. The supervisor
+raises ``abandon`` for a flagged vector and for an MSE outside its margin.
 
 14.6 Rollback
 -------------

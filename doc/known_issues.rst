@@ -161,11 +161,12 @@ weaknesses found by probes and by reasoning.
        of the failed attempt, so the next attempt can fall into the same
        lock (Design Review, T8). The restart limit then ends the search with
        the full-retrain request.
-   * - Preset writes during a snapshot
-     - A preset word written in DATA abandons a running snapshot like any
-       other bus write, although presets are not checkpointed (Design
-       Review, T15). A host that writes presets often in DATA can keep the
-       banks from being refreshed. Not tested.
+   * - Unsaved taps written during a snapshot
+     - A window write to a DFE tap or a precoder shadow tap abandons a
+       running snapshot, although neither is saved (Interface Specification,
+       section 14.2). Only the preset words are exempt (Design Review, T15).
+       A host that rewrites these taps often in DATA can keep the banks from
+       being refreshed.
    * - Guard status
      - No register shows which pair failed which export guard rule, or the
        restart count of the running TRAIN (Design Review, T17).

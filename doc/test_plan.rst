@@ -252,7 +252,9 @@ own tests.
      - SECDED code against an independent computation (every single-bit error
        corrected, every double-bit error detected); snapshots with and without
        APB traffic, promotion and rollback with every holder word checked;
-       every abandon cause, also in the completion cycle; bank commands on
+       every abandon cause, also in the completion cycle; preset writes that
+       leave a snapshot running and writes just outside the preset ranges
+       that abandon it; bank commands on
        every state and every pair of coinciding commands; rollback with no
        valid bank; single and double injected errors; stop and flush during a
        rollback; reset in mid-snapshot and mid-rollback with an access in the
@@ -392,6 +394,11 @@ own tests.
        flush and ``full_retrain_o`` rises at the end of the second cycle after
        that strobe. The ``rb_empty`` path itself cannot be reached at the top
        level (see the known issues).
+   * - ``recov_snap_preset``
+     - Window writes to the first and last FFE and DFE preset words during a
+       snapshot in DATA: the snapshot completes and is counted, the presets
+       read back as written, and a tap write in the next snapshot abandons
+       it.
    * - ``thp_bus_b1_limit``
      - Bus writes to precoder tap 1 below, at and beyond the limit, both
        signs, including words whose upper 16 bits are not a sign extension:

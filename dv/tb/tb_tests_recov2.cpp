@@ -635,6 +635,68 @@ TB_TEST(recov_rollback_cycles) { rollback_cycles(b); }
 TB_TEST(recov_rollback_cycles_ap) { rollback_cycles(b); }
 
 // ============================================================================
+// Preset and tap writes during a snapshot
+// ============================================================================
+
+// The presets are not saved, so window writes to them leave a running
+// snapshot to complete and be counted, while a tap write still abandons the
+// next one (Interface Specification, section 14.5). The first and last preset
+// of each range are written, on different pairs, and read back afterwards.
+static void snap_preset(Bench& b) {
+  Recovery r(b);
+  const RecConfig& c = r.config;
+  link_up(r, single_clock_rate());
+  r.write_config();
+  r.enable();
+  r.wait_reference();
+
+  const std::vector<uint32_t> presets = {reg::ffe_preset_word(0, 0), reg::ffe_preset_word(1, 23),
+                                         reg::dfe_preset_word(2, 1), reg::dfe_preset_word(3, 48)};
+  std::vector<uint32_t> values;
+  for (size_t i = 0; i < presets.size(); ++i) values.push_back(static_cast<uint32_t>(b.rng() % (1u << 20)) + 1);
+  const uint32_t done = read_counter(b, reg::kSnapDoneCnt);
+  const uint32_t abandoned = read_counter(b, reg::kSnapAbandonCnt);
+
+  // preset writes inside the first snapshot
+  const uint64_t start_end = b.strobes + c.snap_interval + 256;
+  while (!(b.read(reg::kCkptStatus) & reg::kCkptSnapRunning))
+    if (b.strobes > start_end) b.fail("no snapshot started after the reference");
+  const uint64_t first_write = b.cycle;
+  for (size_t i = 0; i < presets.size(); ++i) b.coef_write(presets[i], values[i]);
+  b.run(4);
+  const uint32_t during = b.read(reg::kCkptStatus);
+  b.check((during & reg::kCkptSnapRunning) != 0, "snapshot no longer running after the preset writes, CKPT_STATUS " + hex(during));
+  b.figure("preset_writes_cycles", static_cast<double>(b.cycle - first_write), "cycles");
+
+  const uint64_t done_end = b.strobes + snapshot_words() + 256;
+  while (read_counter(b, reg::kSnapDoneCnt) == done)
+    if (b.strobes > done_end) b.fail("snapshot with preset writes not completed within " + std::to_string(snapshot_words() + 256) + " strobes");
+  b.check(read_counter(b, reg::kSnapDoneCnt) == done + 1, "SNAP_DONE_CNT not incremented once");
+  b.check(read_counter(b, reg::kSnapAbandonCnt) == abandoned, "a preset write abandoned the snapshot");
+  for (size_t i = 0; i < presets.size(); ++i) {
+    const uint32_t seen = b.coef_read(presets[i]);
+    b.check(seen == values[i], "preset " + hex(presets[i]) + " reads " + hex(seen) + ", written " + hex(values[i]));
+  }
+
+  // a tap write, with the value it holds, inside the next snapshot
+  r.wait_valid_bank("promotion of the snapshot with preset writes");
+  const uint32_t tap = reg::echo_word(1, 5);
+  const uint32_t tap_value = b.coef_read(tap);
+  const uint64_t next_end = b.strobes + c.snap_interval + 256;
+  while (!(b.read(reg::kCkptStatus) & reg::kCkptSnapRunning))
+    if (b.strobes > next_end) b.fail("no snapshot after the promotion");
+  const uint32_t done_before = read_counter(b, reg::kSnapDoneCnt);
+  b.coef_write(tap, tap_value);
+  b.run(4);
+  b.check(read_counter(b, reg::kSnapAbandonCnt) == abandoned + 1, "the tap write did not abandon the snapshot");
+  b.check(read_counter(b, reg::kSnapDoneCnt) == done_before, "the snapshot with a tap write completed");
+  r.expect_irq(reg::kIrqSnapAbandoned, "snapshot with a tap write");
+}
+
+TB_TEST(recov_snap_preset) { snap_preset(b); }
+TB_TEST(recov_snap_preset_ap) { snap_preset(b); }
+
+// ============================================================================
 // One pair's ADC stuck invalid in DATA
 // ============================================================================
 

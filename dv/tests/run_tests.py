@@ -115,7 +115,7 @@ def test_list(long_run=False):
                  "status_ready_cycle"):
         add(name, seed=23)
         add(name + "_ap", build="ap", seed=23)
-    for name in ("recov_rollback_flush", "recov_rollback_cycles"):
+    for name in ("recov_rollback_flush", "recov_rollback_cycles", "recov_snap_preset"):
         add(name, seed=16, timeout=600)
         add(name + "_ap", build="ap", seed=16, timeout=600)
 

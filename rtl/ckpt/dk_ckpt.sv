@@ -105,12 +105,25 @@ module dk_ckpt
   // Abandon and stop conditions
   // ==========================================================================
 
+  // Preset words are not checkpointed, so a window write to one leaves a
+  // running snapshot alone. Every other window write abandons it.
+  localparam logic [9:0] FfePresetBase = CbusFfeBase + 10'h020;
+  localparam logic [9:0] DfePresetBase = CbusDfeBase + 10'h040;
+
+  logic [9:0] apb_word;
+  logic       apb_preset;
+
+  assign apb_word   = apb_req.addr[9:0];
+  assign apb_preset = !apb_req.addr[CbusAddrWidth-1]
+                   && (((apb_word >= FfePresetBase) && (apb_word < FfePresetBase + 10'(FfeTaps)))
+                    || ((apb_word > DfePresetBase) && (apb_word <= DfePresetBase + 10'(DfeTaps))));
+
   // The mode sampled at a strobe reaches ctrl_i one cycle later, so a mode
   // change is seen in the first cycle whose ctrl_i.mode differs from the one
   // before.
   assign mode_change = ctrl_i.mode != mode_q;
   assign abandon     = cmd.abandon || cmd.invalidate || cmd.rb_start || ctrl_i.flush
-                    || mode_change || (apb_req.valid && apb_req.write);
+                    || mode_change || (apb_req.valid && apb_req.write && !apb_preset);
   assign rb_stop = cmd.rb_stop || ctrl_i.flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -106,6 +106,14 @@ uint16_t ckpt_word_addr(bool ap_build, int word) {
   return uint16_t(base + kLoops[k]);
 }
 
+bool ckpt_preset_word(uint16_t addr) {
+  if (addr >= 0x1000) return false;
+  const int word = addr & 0x3FF;
+  const bool ffe = word >= 0x1E0 && word < 0x1E0 + 24;
+  const bool dfe = word >= 0x341 && word <= 0x340 + 48;
+  return ffe || dfe;
+}
+
 // ============================================================================
 // Unit model
 // ============================================================================
@@ -220,8 +228,10 @@ CkptUnit::Step CkptUnit::evaluate(const CkptIn& in) const {
   s.rb_begin = rb_take && valid >= 0 && !in.flush && !(cmd & kCmdRbStop);
   s.rb_begin_bank = valid;
 
-  // a mode change shows in the cycle after the strobe that samples it
-  const bool abandon = (cmd & (kCmdAbandon | kCmdInvalidate | kCmdRbStart)) || (apb && in.apb.write) || in.flush
+  // a mode change shows in the cycle after the strobe that samples it; a
+  // window write abandons unless it goes to a preset, which is not saved
+  const bool window_write = apb && in.apb.write && !ckpt_preset_word(in.apb.addr);
+  const bool abandon = (cmd & (kCmdAbandon | kCmdInvalidate | kCmdRbStart)) || window_write || in.flush
                        || in.mode != prev_mode_;
 
   // snapshot start, ignored when a rollback is taken with a VALID bank

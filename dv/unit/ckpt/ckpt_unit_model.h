@@ -42,6 +42,7 @@ SecdedResult secded_decode(uint64_t word);
 
 int      ckpt_words(bool ap_build);
 uint16_t ckpt_word_addr(bool ap_build, int word);
+bool     ckpt_preset_word(uint16_t addr);   // FFE or DFE preset, never saved
 
 // ============================================================================
 // Ports of one cycle

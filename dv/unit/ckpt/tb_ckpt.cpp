@@ -879,6 +879,66 @@ void case_abandon_causes(Bench& b) {
   b.run(8);
 }
 
+// Window writes to the preset words leave a snapshot running, at random
+// points and in the completion cycle. The words just outside the two preset
+// ranges still abandon it.
+void case_preset_write(Bench& b) {
+  const int fast = kAp ? 1 : 0;
+  start(b, fast);
+  b.apb = Apb::kNone;
+  auto preset = [&] {
+    const int pair = b.uniform(0, 3);
+    return uint16_t(pair * 0x400 + (b.chance(0.5) ? 0x1E0 + b.uniform(0, 23) : 0x341 + b.uniform(0, 47)));
+  };
+  auto write_at = [&](uint16_t addr) {
+    b.force_apb = true;
+    b.forced = {true, true, addr, uint32_t(b.rng())};
+    b.step();
+  };
+
+  // when: 0 first running cycle, 1 eight random cycles, 2 last read cycle, 3 completion cycle
+  for (int when = 0; when < 4; ++when) {
+    b.until([&] { return !b.gen.flush; }, 16);
+    const int64_t abandons = b.events(kEvtSnapAbandon);
+    const int64_t dones = b.events(kEvtSnapDone);
+    b.issue(kCmdSnapStart);
+    if (when == 0) write_at(preset());
+    if (when == 1)
+      for (int i = 0; i < 8; ++i) {
+        b.run(b.uniform(1, kWords / 16));
+        write_at(preset());
+      }
+    if (when >= 2) {
+      b.until([&] { return b.model.snap_issued() == kWords - 1; });
+      if (when == 3) {
+        b.run(4);
+        b.expect(b.model.snap_completes_now(), "completion cycle not reached");
+      }
+      write_at(preset());
+    }
+    b.until([&] { return !b.model.snap_busy() && !b.gen.flush; }, 20000);
+    b.run(b.uniform(2, 6));
+    b.expect(b.events(kEvtSnapAbandon) == abandons, "preset write " + std::to_string(when) + ": snap_abandon");
+    b.expect(b.events(kEvtSnapDone) == dones + 1, "preset write " + std::to_string(when) + ": no snap_done");
+  }
+
+  // the neighbours of the ranges: FFE tap 23, unmapped 0x1F8, 0x340 and 0x371, precoder tap 1
+  const uint16_t outside[5] = {0x1D7, 0x1F8, 0x340, 0x371, 0x201};
+  for (uint16_t word : outside) {
+    b.until([&] { return !b.gen.flush; }, 16);
+    const int64_t abandons = b.events(kEvtSnapAbandon);
+    const int64_t dones = b.events(kEvtSnapDone);
+    b.issue(kCmdSnapStart);
+    b.run(b.uniform(1, kWords));
+    write_at(uint16_t(b.uniform(0, 3) * 0x400 + word));
+    b.until([&] { return !b.model.snap_busy() && !b.gen.flush; }, 20000);
+    b.run(b.uniform(2, 6));
+    b.expect(b.events(kEvtSnapAbandon) == abandons + 1, "write to word " + std::to_string(word) + ": no snap_abandon");
+    b.expect(b.events(kEvtSnapDone) == dones, "write to word " + std::to_string(word) + ": snap_done");
+  }
+  b.run(8);
+}
+
 // Bank commands on each reachable state, idle and with a snapshot running
 void case_bank_commands(Bench& b) {
   start(b, rates().back());
@@ -1716,6 +1776,7 @@ const Case kCases[] = {
     {"snap_quiet", case_snap_quiet},
     {"snap_apb", case_snap_apb},
     {"abandon_causes", case_abandon_causes},
+    {"preset_write", case_preset_write},
     {"bank_commands", case_bank_commands},
     {"rb_empty", case_rb_empty},
     {"inject_single", case_inject_single},
