@@ -1050,11 +1050,16 @@ coefficient bus.
   ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``
   and ``dk_dfe`` one saturation bit. These events and the saturation bits
   leave ``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_dfe``, ``dk_thp`` and
-  ``dk_timing`` from registers without a flush mask, and ``dk_regs`` and
-  ``dk_super`` drop the ones that fall in the flush cycle, because the
-  flush is not known a cycle ahead. ``dk_thp`` delivers its transmit
-  history valid bit unmasked as well, and ``dk_echo`` lets the flush win
-  over a history write in the flush cycle.
+  ``dk_timing`` from registers with no flush mask after the register, and
+  ``dk_regs`` and ``dk_super`` drop the ones that fall in the flush cycle,
+  because the flush is not known a cycle ahead. A receive event of vector
+  ``w`` in a flush cycle ``f`` is therefore counted when ``c_adc(w) + 20``
+  is before ``f`` and dropped when it is ``f``. A vector with
+  ``c_adc(w) + 20`` after ``f`` is still in flight at the end of ``f`` and
+  raises no event (section 2.2), so its unit masks the event with the flush
+  before the register. ``dk_thp`` delivers its transmit history valid bit
+  unmasked as well, and ``dk_echo`` lets the flush win over a history write
+  in the flush cycle.
 * ``dk_super`` drives ``adapt_t`` to every pair from a register: the loop holds, the
   canceller enables, error source and step shift, the FFE enable, step shift
   and initialization pulse, the DFE enable, update enable and initialization

@@ -191,13 +191,6 @@ weaknesses found by probes and by reasoning.
        no guard failure. Its exported DFE lies 0.12 to 0.13 from the MMSE
        precoder against 0.01 to 0.04 for the other seeds. The cause was not
        found.
-   * - DFE summing-point clamp in a flush cycle
-     - ``dk_dfe`` masks the clamp of its summing point with the flush before
-       the event register, so the clamp of a vector arriving in the flush
-       cycle is dropped, while the Interface Specification, section 11, has
-       the events leave unmasked and the register file drop those of the
-       flush cycle. No test or proof covers the case, and whether such a
-       vector can clamp at all has not been analysed.
    * - Echo and NEXT update saturation timing
      - Every signal that goes from one unit to another leaves its unit from
        a register. The update saturation of the echo and NEXT cancellers

@@ -237,6 +237,11 @@ own tests.
      - A bus write and an update meeting on one coefficient of the echo,
        NEXT, FFE and DFE (the bus write wins, a read returns the value before
        the update), and update saturation counts.
+   * - ``dfe_clamp_flush``
+     - A summing-point clamp on every TRAIN vector up to a rate change, so
+       that a clamping vector stands at every stage from ``c_adc + 16`` to
+       ``c_adc + 20`` in the flush cycle: ``SAT_DFE`` counts exactly the
+       vectors whose ``c_adc + 20`` is before the flush cycle.
    * - ``partner_loss`` (unit)
      - Partner-side loss of the precoder against a double-precision direct
        form on the 100 m 10G coefficient sets.

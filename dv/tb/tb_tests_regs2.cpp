@@ -488,4 +488,66 @@ static void sat_update_counts(Bench& b) {
 TB_TEST(sat_update_counts) { sat_update_counts(b); }
 TB_TEST(sat_update_counts_ap) { sat_update_counts(b); }
 
+// ============================================================================
+// DFE summing-point clamps around a flush
+// ============================================================================
+
+// Tap 1 of every pair at the largest filter value and a silent input make
+// q = sat12(Yu - R) clamp on every TRAIN vector, each raising sat_dfe in
+// c_adc + 20. DFE_SHIFT 31 rounds every update step to 0, so the taps hold.
+// The strobe that samples the new rate also samples QUIET, so in the flush
+// cycle f a clamping TRAIN vector stands at every stage from c_adc + 16 to
+// c_adc + 20. The clamps of c_adc + 20 < f are counted, the one of f is
+// dropped by the register file and the vectors in flight raise none
+// (Interface Specification, sections 2.2 and 11).
+static void dfe_clamp_flush(Bench& b) {
+  const int rate = single_clock_rate();
+  const int new_rate = k2G5;
+  bring_up(b, rate);
+  b.afe_enabled = false;
+  b.write(sreg::kFfeStep, (31u << 16) | (b.read(sreg::kFfeStepLive) & 0xFFFFu));
+  b.write(reg::kCommit, 1);
+  b.run(8);
+  for (int p = 0; p < kPairs; ++p) b.coef_write(sreg::dfe_word(p, 1), 0x7FFF00u);
+  b.write(sreg::kAdaptCtrl, sreg::kDfeEn);
+  b.set_mode(kQuiet);
+  b.run_strobes(64);
+  for (int p = 0; p < kPairs; ++p) b.write(reg::pair_base(p) + sreg::kSatDfe, 0);
+  b.run(8);
+  for (int p = 0; p < kPairs; ++p)
+    b.check(read_counter(b, reg::pair_base(p) + sreg::kSatDfe) == 0, "SAT_DFE counted in QUIET");
+
+  // TRAIN strobes up to the one before the rate change
+  std::vector<uint64_t> train;
+  b.hook = [&](Bench& x) {
+    if (x.out.tx_ready && x.in.mode == kTrain) train.push_back(x.cycle);
+  };
+  b.set_mode(kTrain);
+  b.run_strobes(40);
+  b.set_rate(new_rate);
+  b.set_mode(kQuiet);
+  b.step();
+  const uint64_t flush = b.cycle;
+  b.run(64);
+  b.hook = nullptr;
+  b.check(b.rate() == new_rate, "rate change not taken");
+  for (uint64_t age = 16; age <= 20; ++age)
+    b.check(std::find(train.begin(), train.end(), flush - age) != train.end(),
+            "no TRAIN vector at c_adc + " + std::to_string(age) + " in the flush cycle");
+
+  uint32_t expect = 0;
+  for (uint64_t c : train) expect += c + 20 < flush ? 1 : 0;
+  b.check(expect >= 16, "too few TRAIN vectors before the flush");
+  for (int p = 0; p < kPairs; ++p) {
+    const uint32_t seen = read_counter(b, reg::pair_base(p) + sreg::kSatDfe);
+    b.check(seen == expect, "pair " + std::to_string(p) + " SAT_DFE " + std::to_string(seen) + ", expected " + std::to_string(expect) +
+                                " from " + std::to_string(train.size()) + " TRAIN vectors");
+  }
+  b.figure("sat_dfe_counted", expect, "");
+  b.figure("train_vectors", static_cast<double>(train.size()), "");
+}
+
+TB_TEST(dfe_clamp_flush) { dfe_clamp_flush(b); }
+TB_TEST(dfe_clamp_flush_ap) { dfe_clamp_flush(b); }
+
 }  // namespace tb

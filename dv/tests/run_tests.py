@@ -84,11 +84,12 @@ def test_list(long_run=False):
         add(name, build="ap", seed=11)
     for name in ("export_backpressure", "export_abort_quiet", "export_abort_off", "export_abort_reset",
                  "export_taps_hold", "sched_phases", "reset_mid_schedule", "apb_reset_begun", "regs_new",
-                 "coef_collision_adapt", "sat_update_counts", "export_flush_abort", "export_flush_done"):
+                 "coef_collision_adapt", "sat_update_counts", "export_flush_abort", "export_flush_done",
+                 "dfe_clamp_flush"):
         add(name, seed=13)
     for name in ("export_backpressure_ap", "export_abort_data_ap", "export_abort_reset_ap", "export_taps_hold_ap",
                  "sched_phases_ap", "reset_mid_schedule_ap", "apb_reset_begun_ap", "regs_new_ap",
-                 "coef_collision_adapt_ap", "sat_update_counts_ap", "export_flush_preset_ap"):
+                 "coef_collision_adapt_ap", "sat_update_counts_ap", "export_flush_preset_ap", "dfe_clamp_flush_ap"):
         add(name, build="ap", seed=13)
 
     # recovery paths at every rate, acknowledge protocol, resets and registers

@@ -618,8 +618,9 @@ module dk_dfe
     end
   end
 
-  // The event leaves from its register. One falling in the flush cycle is
-  // dropped by the register file, which sees the flush in that cycle.
+  // The event leaves from its register. A clamp loaded in the flush cycle
+  // belongs to a vector the flush kills and is masked here, and an event
+  // falling in the flush cycle is dropped by the register file.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_evt_q <= 1'b0;
