@@ -206,7 +206,7 @@ before their RTL. The table below lists the faults found and their fixes.
 
 A code review of the receive path, ``dk_thp``, ``dk_regs`` and the testbench
 as first landed found the cases C1 to C6 below. A later review of the landed
-design found C7 and C8, and the review of release 1.0 found C15.
+design found C7 and C8, and the review of release 1.0 found C15 and C16.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -297,6 +297,11 @@ design found C7 and C8, and the review of release 1.0 found C15.
      - Section 11 of the Interface Specification said that the receive events leave their units without a flush mask. Read alone, this made the flush mask of ``dk_dfe`` in front of its event register look wrong, because it drops the summing-point clamp of the vector at ``c_adc + 19`` in the flush cycle.
      - None in the RTL. That vector is in flight at the end of the flush cycle and raises no event (section 2.2), and ``dk_echo``, ``dk_next``, ``dk_ffe`` and the bit-exact model drop it the same way. Section 11 now states which events around a flush are counted, dropped by the register file or never raised.
      - ``dfe_clamp_flush``, ``dfe_clamp_flush_ap`` (a clamping TRAIN vector at every stage from ``c_adc + 16`` to ``c_adc + 20`` in the flush cycle)
+   * - C16
+     - minor
+     - ``dk_thp_macc``, ``dk_thp_pair`` and ``dk_dfe`` each tied off the clock, reset and valid of ``dk_csa_reduce`` for a combinational reduction, ``dk_dfe`` through a wrapper of its own.
+     - One wrapper, ``dk_csa_comb``, serves all three. The flattened Yosys elaboration of ``dk_dsp`` in both builds and of ``dk_thp_pair`` with one and two lanes gives the same statistics as before and the same RTLIL up to the names of internal nets, and a Yosys equivalence check proves ``dk_thp_pair`` with one lane equal to its earlier form.
+     - ``make lint``, ``make elab``, ``make test-thp``, ``make test-eq``
 
 6 Budgets
 =========

@@ -10,6 +10,7 @@ rtl/thp/dk_thp_pair.sv
 rtl/thp/dk_thp.sv
 rtl/rx/dk_rxcond.sv
 rtl/canc/dk_csa_reduce.sv
+rtl/canc/dk_csa_comb.sv
 rtl/canc/dk_csa_tree.sv
 rtl/canc/dk_canc_coef.sv
 rtl/canc/dk_canc_fir.sv
@@ -23,7 +24,6 @@ rtl/rx/dk_flag_window.sv
 rtl/rx/dk_ffe_lms.sv
 rtl/rx/dk_ffe_adjoint.sv
 rtl/rx/dk_ffe.sv
-rtl/rx/dk_dfe_csa.sv
 rtl/rx/dk_dfe.sv
 rtl/rx/dk_mse.sv
 rtl/rx/dk_slicer.sv

@@ -229,7 +229,7 @@ module dk_dfe
     logic [CorrWidth-1:0] corr_sum;
     logic [CorrWidth-1:0] corr_carry;
 
-    dk_dfe_csa #(
+    dk_csa_comb #(
       .Operands (Count),
       .Width    (SumWidth)
     ) u_tree (
@@ -238,7 +238,7 @@ module dk_dfe
       .carry_o   (tree_carry)
     );
 
-    dk_dfe_csa #(
+    dk_csa_comb #(
       .Operands (Count),
       .Width    (CorrWidth)
     ) u_corr (
@@ -265,7 +265,7 @@ module dk_dfe
     assign nine_ops[7] = corr_carry_ext;
     assign nine_ops[8] = SumWidth'(31);
 
-    dk_dfe_csa #(
+    dk_csa_comb #(
       .Operands (9),
       .Width    (SumWidth)
     ) u_nine (
@@ -338,7 +338,7 @@ module dk_dfe
         logic [SumWidth-1:0] sum;
         logic [SumWidth-1:0] carry;
 
-        dk_dfe_csa #(
+        dk_csa_comb #(
           .Operands (2 * NearTaps + 1),
           .Width    (SumWidth)
         ) u_csa (

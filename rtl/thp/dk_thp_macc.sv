@@ -95,20 +95,11 @@ module dk_thp_macc #(
   // Reduction
   // ==========================================================================
 
-  // combinational, so the register controls are tied off
-  logic unused_valid;
-
-  dk_csa_reduce #(
+  dk_csa_comb #(
     .Operands(Operands),
-    .Width   (Width),
-    .Stages  (0)
+    .Width   (Width)
   ) u_reduce (
-    .clk_i    (1'b0),
-    .rst_ni   (1'b1),
-    .clear_i  (1'b0),
-    .valid_i  (1'b1),
     .operand_i(ops),
-    .valid_o  (unused_valid),
     .sum_o    (sum_o),
     .carry_o  (carry_o)
   );

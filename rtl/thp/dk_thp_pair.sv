@@ -187,7 +187,6 @@ module dk_thp_pair
     logic [SumWidth-1:0] pre_ops [5];
     logic [SumWidth-1:0] pre_sum;
     logic [SumWidth-1:0] pre_carry;
-    logic                unused_valid;
 
     if (l == 0) begin : g_first
       assign level_m1 = prev_q[0];
@@ -215,17 +214,11 @@ module dk_thp_pair
     assign pre_ops[3] = older;
     assign pre_ops[4] = older_prod;
 
-    dk_csa_reduce #(
+    dk_csa_comb #(
       .Operands (5),
-      .Width    (SumWidth),
-      .Stages   (0)
+      .Width    (SumWidth)
     ) u_pre (
-      .clk_i     (1'b0),
-      .rst_ni    (1'b1),
-      .clear_i   (1'b0),
-      .valid_i   (1'b1),
       .operand_i (pre_ops),
-      .valid_o   (unused_valid),
       .sum_o     (pre_sum),
       .carry_o   (pre_carry)
     );

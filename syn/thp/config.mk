@@ -17,6 +17,7 @@ export DESIGN_NICKNAME      = $(THP_TOP)_ap$(THP_AP)
 export VERILOG_FILES        = $(THP_REPO)/rtl/pkg/dk_pkg.sv \
                               $(THP_REPO)/rtl/cbus/dk_cbus_port.sv \
                               $(THP_REPO)/rtl/canc/dk_csa_reduce.sv \
+                              $(THP_REPO)/rtl/canc/dk_csa_comb.sv \
                               $(sort $(wildcard $(THP_REPO)/rtl/thp/*.sv))
 export VERILOG_INCLUDE_DIRS = $(THP_REPO)/rtl/pkg
 export SDC_FILE             = $(THP_REPO)/syn/constraint.sdc

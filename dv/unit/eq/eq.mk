@@ -10,7 +10,7 @@ RTL_DIR   ?= $(EQ_ROOT)/rtl
 
 EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_window.sv \
            rx/dk_ffe_lms.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv rx/dk_ffe.sv \
-           rx/dk_dfe_csa.sv rx/dk_dfe.sv)
+           canc/dk_csa_comb.sv rx/dk_dfe.sv)
 
 # build, period: the full build at 10G and 5G, the ap build at 5G
 # The start-up code of the ap build takes the compiler tens of minutes at

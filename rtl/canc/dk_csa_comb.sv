@@ -1,10 +1,10 @@
 // ============================================================================
-// dk_dfe_csa.sv : carry-save reduction of many operands to two
+// dk_csa_comb.sv : combinational carry-save reduction to two operands
 // ============================================================================
 
 `include "dk_assert.svh"
 
-module dk_dfe_csa #(
+module dk_csa_comb #(
   parameter int unsigned Operands = 3,
   parameter int unsigned Width    = 32
 ) (
