@@ -206,7 +206,7 @@ before their RTL. The table below lists the faults found and their fixes.
 
 A code review of the receive path, ``dk_thp``, ``dk_regs`` and the testbench
 as first landed found the cases C1 to C6 below. A later review of the landed
-design found C7 and C8, and the review of release 1.0 found C15 and C16.
+design found C7 and C8, and the review of release 1.0 found C15 to C17.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -302,6 +302,11 @@ design found C7 and C8, and the review of release 1.0 found C15 and C16.
      - ``dk_thp_macc``, ``dk_thp_pair`` and ``dk_dfe`` each tied off the clock, reset and valid of ``dk_csa_reduce`` for a combinational reduction, ``dk_dfe`` through a wrapper of its own.
      - One wrapper, ``dk_csa_comb``, serves all three. The flattened Yosys elaboration of ``dk_dsp`` in both builds and of ``dk_thp_pair`` with one and two lanes gives the same statistics as before and the same RTLIL up to the names of internal nets, and a Yosys equivalence check proves ``dk_thp_pair`` with one lane equal to its earlier form.
      - ``make lint``, ``make elab``, ``make test-thp``, ``make test-eq``
+   * - C17
+     - minor
+     - ``tb_eq``, ``tb_gl_ffe`` and ``tb_gl_dfe`` each defined ``sext``, ``sat`` and ``rnd``.
+     - The testbench package ``dk_tb_pkg`` holds them and is imported by these benches and by ``tb_echo`` and ``tb_next``.
+     - ``make test-eq``, and ``tb_gl_ffe`` and ``tb_gl_dfe`` run on the RTL in place of a netlist with the same output as before
 
 6 Budgets
 =========

@@ -40,6 +40,6 @@ verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
   +incdir+"$repo/rtl/pkg" --top-module tb_gl_dfe "${params[@]}" \
   -MAKEFLAGS OPT_FAST=-O1 --Mdir "$build/obj" -o Vtb_gl_dfe \
   "$repo/rtl/pkg/dk_pkg.sv" "$build/dk_dfe.sv" "$build/dk_dfe_gl.v" \
-  "$repo/dv/gl/dfe/tb_gl_dfe.sv" > "$build/build.log" 2>&1 ||
+  "$repo/dv/unit/dk_tb_pkg.sv" "$repo/dv/gl/dfe/tb_gl_dfe.sv" > "$build/build.log" 2>&1 ||
   { tail -20 "$build/build.log" >&2; exit 1; }
 "$build/obj/Vtb_gl_dfe" | tee "$build/sim.log"

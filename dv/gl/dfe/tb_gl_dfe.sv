@@ -4,6 +4,7 @@
 
 module tb_gl_dfe;
   import dk_pkg::*;
+  import dk_tb_pkg::*;
 
   parameter bit          ApBuild = 1'b0;
   parameter int unsigned Taps    = DfeTaps;
@@ -85,23 +86,6 @@ module tb_gl_dfe;
   // ==========================================================================
   // Reference arithmetic
   // ==========================================================================
-
-  function automatic longint sext(input longint value, input int unsigned width);
-    return (value <<< (64 - width)) >>> (64 - width);
-  endfunction
-
-  function automatic longint sat(input longint value, input int unsigned width);
-    longint top;
-    top = (longint'(1) <<< (width - 1)) - 1;
-    if (value > top) return top;
-    if (value < -top - 1) return -top - 1;
-    return value;
-  endfunction
-
-  function automatic longint rnd(input longint value, input int unsigned shift);
-    if (shift == 0) return value;
-    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
-  endfunction
 
   function automatic bit bus_word(input logic [CbusAddrWidth-1:0] addr, output bit is_preset,
                                   output int tap);

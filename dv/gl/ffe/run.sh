@@ -40,6 +40,6 @@ verilator --binary --timing -j "${GL_JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
   +incdir+"$repo/rtl/pkg" --top-module tb_gl_ffe "${params[@]}" -GCycles="${GL_CYCLES:-20000}" \
   -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --Mdir "$build/obj" -o Vtb \
   "$repo/rtl/pkg/dk_pkg.sv" \
-  "$build/dk_ffe.sv" "$build/dk_ffe_gl.v" "$repo/dv/gl/ffe/tb_gl_ffe.sv" \
+  "$build/dk_ffe.sv" "$build/dk_ffe_gl.v" "$repo/dv/unit/dk_tb_pkg.sv" "$repo/dv/gl/ffe/tb_gl_ffe.sv" \
   > "$build/verilator.log" 2>&1 || { tail -20 "$build/verilator.log" >&2; exit 1; }
 "$build/obj/Vtb" | tee "$build/run.log"

@@ -11,6 +11,7 @@ RTL_DIR   ?= $(EQ_ROOT)/rtl
 EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_window.sv \
            rx/dk_ffe_lms.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv rx/dk_ffe.sv \
            canc/dk_csa_comb.sv rx/dk_dfe.sv)
+EQ_TB  = $(EQ_ROOT)/dv/unit/dk_tb_pkg.sv $(EQ_DIR)/tb_eq.sv
 
 # build, period: the full build at 10G and 5G, the ap build at 5G
 # The start-up code of the ap build takes the compiler tens of minutes at
@@ -22,12 +23,12 @@ ap1_ARGS   := -GApBuild=1 -GPeriod=1
 
 .PHONY: build-eq test-eq
 
-$(EQ_BUILD)/%/Vtb_eq: $(EQ_RTL) $(EQ_DIR)/tb_eq.sv
+$(EQ_BUILD)/%/Vtb_eq: $(EQ_RTL) $(EQ_TB)
 	@mkdir -p $(EQ_BUILD)/$*
 	OBJCACHE=$(shell command -v ccache) \
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  +incdir+$(RTL_DIR)/pkg --top-module tb_eq $($*_ARGS) -GCycles=$(EQ_CYCLES) \
-	  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --Mdir $(EQ_BUILD)/$* -o Vtb_eq $(EQ_RTL) $(EQ_DIR)/tb_eq.sv \
+	  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 --Mdir $(EQ_BUILD)/$* -o Vtb_eq $(EQ_RTL) $(EQ_TB) \
 	  > $(EQ_BUILD)/$*.build.log 2>&1 || { tail -20 $(EQ_BUILD)/$*.build.log; exit 1; }
 
 build-eq: $(addsuffix /Vtb_eq,$(addprefix $(EQ_BUILD)/,$(EQ_CONFIGS)))
