@@ -206,7 +206,7 @@ before their RTL. The table below lists the faults found and their fixes.
 
 A code review of the receive path, ``dk_thp``, ``dk_regs`` and the testbench
 as first landed found the cases C1 to C6 below. A later review of the landed
-design found C7 and C8, and the review of release 1.0 found C15 to C17.
+design found C7 and C8, and the review of release 1.0 found C15 to C18.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -307,6 +307,11 @@ design found C7 and C8, and the review of release 1.0 found C15 to C17.
      - ``tb_eq``, ``tb_gl_ffe`` and ``tb_gl_dfe`` each defined ``sext``, ``sat`` and ``rnd``.
      - The testbench package ``dk_tb_pkg`` holds them and is imported by these benches and by ``tb_echo`` and ``tb_next``.
      - ``make test-eq``, and ``tb_gl_ffe`` and ``tb_gl_dfe`` run on the RTL in place of a netlist with the same output as before
+   * - C18
+     - minor
+     - ``tb_echo`` and ``tb_next`` repeated about 100 lines: the reference arithmetic, the error report, the symbol lookup, the bus requests, the bus plan and the check of the bus answers.
+     - Both include ``canc_bench.svh``, which takes the bench name, its error kinds and the bus bases from the bench.
+     - ``tb_echo`` and ``tb_next`` run on the RTL in place of a netlist with the same output as before
 
 6 Budgets
 =========

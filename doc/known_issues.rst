@@ -191,6 +191,12 @@ weaknesses found by probes and by reasoning.
        no guard failure. Its exported DFE lies 0.12 to 0.13 from the MMSE
        precoder against 0.01 to 0.04 for the other seeds. The cause was not
        found.
+   * - Gate-level unit benches after the shared helpers
+     - ``tb_gl_ffe``, ``tb_gl_dfe``, ``tb_echo`` and ``tb_next`` take their
+       helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then they
+       have been built and run on the RTL in place of a netlist, with the same
+       output as before, but not on a synthesized or routed netlist
+       (``make gl-unit-<unit>``).
    * - Echo and NEXT update saturation timing
      - Every signal that goes from one unit to another leaves its unit from
        a register. The update saturation of the echo and NEXT cancellers

@@ -28,8 +28,9 @@ gl_logic "$unit" "$repo/rtl/canc/dk_$unit.sv" "$build"
 # bench
 OBJCACHE=$(command -v ccache || true) \
 verilator --binary --timing -j "${TB_VJOBS:-3}" -Wno-fatal -Wno-lint -Wno-style \
-  +incdir+"$repo/rtl/pkg" --top-module "$top" -MAKEFLAGS OPT_FAST=-O1 \
+  +incdir+"$repo/rtl/pkg" +incdir+"$repo/dv/gl" --top-module "$top" -MAKEFLAGS OPT_FAST=-O1 \
   --Mdir "$build/obj" -o "V$top" "$repo/rtl/pkg/dk_pkg.sv" "$build/dk_$unit.sv" \
-  "$build/dk_${unit}_gl.v" "${benches[@]}" > "$build/verilator.log" 2>&1 ||
+  "$build/dk_${unit}_gl.v" "$repo/dv/unit/dk_tb_pkg.sv" "${benches[@]}" \
+  > "$build/verilator.log" 2>&1 ||
   { tail -30 "$build/verilator.log" >&2; exit 1; }
 "$build/obj/V$top"

@@ -4,6 +4,7 @@
 
 module tb_next;
   import dk_pkg::*;
+  import dk_tb_pkg::*;
 
   // ==========================================================================
   // Layout size and run
@@ -27,6 +28,10 @@ module tb_next;
   localparam logic [CbusAddrWidth-1:0] OtherBase = CbusAddrWidth'(Pair ^ 2'd1) * CbusPairStride
                                                    + 13'h100;
   localparam logic [CbusAddrWidth-1:0] EchoBase  = CbusAddrWidth'(Pair) * CbusPairStride;
+
+  localparam string                    BenchName   = "tb_next";
+  localparam logic [CbusAddrWidth-1:0] OwnBase     = NextBase;
+  localparam logic [CbusAddrWidth-1:0] ForeignBase = EchoBase;
 
   // Each epoch runs at one rate and mode, and a rate change with its flush
   // cycle separates it from the next. The adaptation window is given in
@@ -98,52 +103,6 @@ module tb_next;
   end
 
   // ==========================================================================
-  // Arithmetic of the reference
-  // ==========================================================================
-
-  function automatic longint sat(input longint value, input int width);
-    longint top;
-    top = (longint'(1) <<< (width - 1)) - 1;
-    if (value > top) return top;
-    if (value < -top - 1) return -top - 1;
-    return value;
-  endfunction
-
-  function automatic bit sat_hit(input longint value, input int width);
-    return sat(value, width) != value;
-  endfunction
-
-  function automatic longint rnd(input longint value, input int shift);
-    if (shift == 0) return value;
-    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
-  endfunction
-
-  function automatic longint sext(input longint value, input int width);
-    return (value <<< (64 - width)) >>> (64 - width);
-  endfunction
-
-  // strobe period and DAC delay in clocks
-  function automatic int period_of(input rate_e rate);
-    case (rate)
-      Rate10G: return 1;
-      Rate5G:  return 2;
-      default: return 4;
-    endcase
-  endfunction
-
-  function automatic int dac_delay_of(input rate_e rate);
-    return (rate == Rate2G5) ? 8 : 4;
-  endfunction
-
-  function automatic longint pam16_code();
-    return 32 * (2 * longint'($urandom_range(15, 0)) - 15);
-  endfunction
-
-  function automatic longint random_signed(input int width);
-    return sext(longint'({$urandom, $urandom}), width);
-  endfunction
-
-  // ==========================================================================
   // Reference state
   // ==========================================================================
 
@@ -200,54 +159,15 @@ module tb_next;
   int write_meet = 0;
   int read_meet  = 0;
 
-  // error count and the first messages of each kind
+  // error kinds, each reported up to six times
   typedef enum int {
     KindReplica,
     KindEvent,
-    KindBus
+    KindBus,
+    KindCount
   } kind_e;
 
-  int kind_errors [3];
-
-  task automatic fail(input kind_e kind, input string what);
-    errors++;
-    kind_errors[kind]++;
-    if (kind_errors[kind] <= 6) $display("tb_next: cycle %0d: %s", cycle, what);
-  endtask
-
-  function automatic longint symbol_of(input longint m);
-    if (m < 0) return 0;
-    if (!symbols.exists(m)) begin
-      $display("tb_next: bench error, symbol %0d not sent", m);
-      $finish;
-    end
-    return symbols[m];
-  endfunction
-
-  // ==========================================================================
-  // Bus requests
-  // ==========================================================================
-
-  task automatic bus_write(input logic [CbusAddrWidth-1:0] addr, input logic [31:0] data);
-    bus_queue.push_back('{valid: 1'b1, write: 1'b1, addr: addr, wdata: data});
-  endtask
-
-  task automatic bus_read(input logic [CbusAddrWidth-1:0] addr);
-    bus_queue.push_back('{valid: 1'b1, write: 1'b0, addr: addr, wdata: $urandom});
-  endtask
-
-  // tap with filter bits of up to 2^14 and random bits above the 26 stored
-  function automatic logic [31:0] random_tap();
-    logic [31:0] word;
-    word = $urandom;
-    word[25:0] = 26'(random_signed(23));
-    return word;
-  endfunction
-
-  function automatic int tap_of(input logic [CbusAddrWidth-1:0] addr);
-    if (addr >= NextBase && addr < NextBase + Taps) return int'(addr - NextBase);
-    return -1;
-  endfunction
+  `include "canc_bench.svh"
 
   // ==========================================================================
   // Stimulus of one cycle
@@ -320,30 +240,7 @@ module tb_next;
     end
     adapt_at[cycle] = adapt;
 
-    // coefficient bus plan
-    if (cycle == 10) begin
-      for (int k = 0; k < Taps; k++) bus_write(NextBase + 13'(k), random_tap());
-      for (int k = 0; k < Taps; k++) bus_read(NextBase + 13'(k));
-      bus_read(OtherBase + 13'd3);
-      bus_read(EchoBase);
-    end
-    if (cycle % 600 == 300) begin
-      bus_write(NextBase + 13'($urandom_range(Taps - 1, 0)), random_tap());
-      bus_read(NextBase + 13'($urandom_range(Taps - 1, 0)));
-    end
-    // a write and a read that meet the update of their tap
-    if (epoch >= 2
-        && (cycle - epoch_start[epoch]) % (period_of(epoch_rate[epoch]) * 400) == 17) begin
-      bus_write(NextBase + 13'((cycle + bus_queue.size() + 1) % CancBlocks * Block), random_tap());
-      bus_read(NextBase + 13'((cycle + bus_queue.size() + 1) % CancBlocks * Block));
-    end
-    if (cycle == epoch_start[Epochs - 1] + 40) begin
-      bus_write(NextBase + 13'd5, 32'((longint'(1) <<< 25) - 4096));
-      bus_write(NextBase + 13'd2, 32'(-(longint'(1) <<< 25) + 4096));
-    end
-    if (vectors_end > 0 && cycle == vectors_end + 40) begin
-      for (int k = 0; k < Taps; k++) bus_read(NextBase + 13'(k));
-    end
+    plan_bus();
   endtask
 
   task automatic drive_cycle();
@@ -400,17 +297,7 @@ module tb_next;
     if (expect_evt) sat_seen++;
     evt_at.delete(cycle);
 
-    if (rsp_at.exists(cycle)) begin
-      if (cbus_rsp !== rsp_at[cycle]) begin
-        fail(KindBus, $sformatf("bus read of 0x%h: hit %b data 0x%h, expected hit %b data 0x%h",
-                                req_at[cycle - CbusLatency].addr, cbus_rsp.hit, cbus_rsp.rdata,
-                                rsp_at[cycle].hit, rsp_at[cycle].rdata));
-      end
-      reads++;
-      rsp_at.delete(cycle);
-    end else if (!req_at.exists(cycle - CbusLatency) && cbus_rsp !== '0) begin
-      fail(KindBus, "bus answer without a request");
-    end
+    check_bus();
   endtask
 
   // ==========================================================================
