@@ -311,7 +311,7 @@ design found C7 and C8, and the review of release 1.0 found C15 to C18.
      - minor
      - ``tb_echo`` and ``tb_next`` repeated about 100 lines: the reference arithmetic, the error report, the symbol lookup, the bus requests, the bus plan and the check of the bus answers.
      - Both include ``canc_bench.svh``, which takes the bench name, its error kinds and the bus bases from the bench.
-     - ``tb_echo`` and ``tb_next`` run on the RTL in place of a netlist with the same output as before
+     - ``tb_echo`` and ``tb_next`` run on the RTL in place of a netlist with the same output as before, ``make gl-unit-echo`` on a synthesized netlist
 
 6 Budgets
 =========

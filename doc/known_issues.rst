@@ -193,10 +193,11 @@ weaknesses found by probes and by reasoning.
        found.
    * - Gate-level unit benches after the shared helpers
      - ``tb_gl_ffe``, ``tb_gl_dfe``, ``tb_echo`` and ``tb_next`` take their
-       helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then they
+       helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then all four
        have been built and run on the RTL in place of a netlist, with the same
-       output as before, but not on a synthesized or routed netlist
-       (``make gl-unit-<unit>``).
+       output as before, and ``make gl-unit-echo`` has passed on a netlist of
+       ``dk_echo`` synthesized at its layout size. ``tb_gl_ffe``,
+       ``tb_gl_dfe`` and ``tb_next`` have not run on a netlist since.
    * - Echo and NEXT update saturation timing
      - Every signal that goes from one unit to another leaves its unit from
        a register. The update saturation of the echo and NEXT cancellers
