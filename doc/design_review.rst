@@ -206,7 +206,7 @@ before their RTL. The table below lists the faults found and their fixes.
 
 A code review of the receive path, ``dk_thp``, ``dk_regs`` and the testbench
 as first landed found the cases C1 to C6 below. A later review of the landed
-design found C7 and C8.
+design found C7 and C8, and the review of release 1.0 found C15 to C18.
 
 .. list-table:: Code review
    :header-rows: 1
@@ -292,6 +292,26 @@ design found C7 and C8.
        defensive outcome of section 14.6.
      - ``test-ckpt`` and ``test-super`` (the path itself),
        ``recov_rollback_flush`` (the nearest top-level case)
+   * - C15
+     - minor
+     - Section 11 of the Interface Specification said that the receive events leave their units without a flush mask. Read alone, this made the flush mask of ``dk_dfe`` in front of its event register look wrong, because it drops the summing-point clamp of the vector at ``c_adc + 19`` in the flush cycle.
+     - None in the RTL. That vector is in flight at the end of the flush cycle and raises no event (section 2.2), and ``dk_echo``, ``dk_next``, ``dk_ffe`` and the bit-exact model drop it the same way. Section 11 now states which events around a flush are counted, dropped by the register file or never raised.
+     - ``dfe_clamp_flush``, ``dfe_clamp_flush_ap`` (a clamping TRAIN vector at every stage from ``c_adc + 16`` to ``c_adc + 20`` in the flush cycle)
+   * - C16
+     - minor
+     - ``dk_thp_macc``, ``dk_thp_pair`` and ``dk_dfe`` each tied off the clock, reset and valid of ``dk_csa_reduce`` for a combinational reduction, ``dk_dfe`` through a wrapper of its own.
+     - One wrapper, ``dk_csa_comb``, serves all three. The flattened Yosys elaboration of ``dk_dsp`` in both builds and of ``dk_thp_pair`` with one and two lanes gives the same statistics as before and the same RTLIL up to the names of internal nets, and a Yosys equivalence check proves ``dk_thp_pair`` with one lane equal to its earlier form.
+     - ``make lint``, ``make elab``, ``make test-thp``, ``make test-eq``
+   * - C17
+     - minor
+     - ``tb_eq``, ``tb_gl_ffe`` and ``tb_gl_dfe`` each defined ``sext``, ``sat`` and ``rnd``.
+     - The testbench package ``dk_tb_pkg`` holds them and is imported by these benches and by ``tb_echo`` and ``tb_next``.
+     - ``make test-eq``, and ``tb_gl_ffe`` and ``tb_gl_dfe`` run on the RTL in place of a netlist with the same output as before
+   * - C18
+     - minor
+     - ``tb_echo`` and ``tb_next`` repeated about 100 lines: the reference arithmetic, the error report, the symbol lookup, the bus requests, the bus plan and the check of the bus answers.
+     - Both include ``canc_bench.svh``, which takes the bench name, its error kinds and the bus bases from the bench.
+     - ``tb_echo`` and ``tb_next`` run on the RTL in place of a netlist with the same output as before, ``make gl-unit-echo`` on a synthesized netlist
 
 6 Budgets
 =========
@@ -911,8 +931,8 @@ finding without a fix is also listed in the known issues.
    * - T15
      - low
      - A preset write in DATA abandons a running snapshot, although presets are not checkpointed.
-     - None in this release.
-     - Not tested
+     - A window write to an FFE or DFE preset word leaves a running snapshot alone, and a write to any other word, unmapped ones included, still abandons it (Interface Specification, section 14.5). The bit-exact model follows the same rule.
+     - ``recov_snap_preset``, ``recov_snap_preset_ap``, case ``preset_write`` of ``make test-ckpt``
    * - T16
      - low
      - ``RESTART_LIMIT`` allows at most 15 restarts in one TRAIN.

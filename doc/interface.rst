@@ -1063,11 +1063,16 @@ coefficient bus.
   ``dk_echo``, ``dk_next`` and ``dk_ffe``). ``dk_thp`` reports ``tx_evt_t``
   and ``dk_dfe`` one saturation bit. These events and the saturation bits
   leave ``dk_echo``, ``dk_next``, ``dk_ffe``, ``dk_dfe``, ``dk_thp`` and
-  ``dk_timing`` from registers without a flush mask, and ``dk_regs`` and
-  ``dk_super`` drop the ones that fall in the flush cycle, because the
-  flush is not known a cycle ahead. ``dk_thp`` delivers its transmit
-  history valid bit unmasked as well, and ``dk_echo`` lets the flush win
-  over a history write in the flush cycle.
+  ``dk_timing`` from registers with no flush mask after the register, and
+  ``dk_regs`` and ``dk_super`` drop the ones that fall in the flush cycle,
+  because the flush is not known a cycle ahead. A receive event of vector
+  ``w`` in a flush cycle ``f`` is therefore counted when ``c_adc(w) + 20``
+  is before ``f`` and dropped when it is ``f``. A vector with
+  ``c_adc(w) + 20`` after ``f`` is still in flight at the end of ``f`` and
+  raises no event (section 2.2), so its unit masks the event with the flush
+  before the register. ``dk_thp`` delivers its transmit history valid bit
+  unmasked as well, and ``dk_echo`` lets the flush win over a history write
+  in the flush cycle.
 * ``dk_super`` drives ``adapt_t`` to every pair from a register: the loop holds, the
   canceller enables, error source and step shift, the FFE enable, step shift
   and initialization pulse, the DFE enable, update enable and initialization
@@ -1898,13 +1903,16 @@ of cycle ``u_k + 4``. In cycle ``u_(W-1) + 4`` the snapshot completes:
 
 A snapshot is abandoned in a cycle ``a`` in which any of the following holds:
 an ``abandon`` or ``invalidate`` command, a ``rb_start`` command, an APB write
-request raised by ``dk_regs``, a flush, or a current mode that differs from
-the current mode of the cycle before (the cycle after a strobe cycle that
-samples a new mode). From cycle ``a`` on, no read is granted and no RAM word
-is written, the bank becomes EMPTY at the end of ``a`` and ``snap_abandon`` is
-raised in ``a``. An abandon in the completion cycle wins,
-so the last word is not written. The supervisor raises ``abandon`` for a
-flagged vector and for an MSE outside its margin.
+request raised by ``dk_regs`` to any word other than an FFE or DFE preset
+(``p*0x400 + 0x1E0 + k`` with ``k < 24``, ``p*0x400 + 0x340 + k`` with ``k``
+from 1 to 48), a flush, or a current mode that differs from the current mode
+of the cycle before (the cycle after a strobe cycle that samples a new mode).
+A preset write is exempt because the presets are not saved (section 14.2),
+and a write to an unmapped word still abandons the snapshot. From cycle
+``a`` on, no read is granted and no RAM word is written, the bank becomes
+EMPTY at the end of ``a`` and ``snap_abandon`` is raised in ``a``. An abandon
+in the completion cycle wins, so the last word is not written. The supervisor
+raises ``abandon`` for a flagged vector and for an MSE outside its margin.
 
 14.6 Rollback
 -------------

@@ -217,11 +217,12 @@ weaknesses found by probes and by reasoning.
        of the failed attempt, so the next attempt can fall into the same
        lock (Design Review, T8). The restart limit then ends the search with
        the full-retrain request.
-   * - Preset writes during a snapshot
-     - A preset word written in DATA abandons a running snapshot like any
-       other bus write, although presets are not checkpointed (Design
-       Review, T15). A host that writes presets often in DATA can keep the
-       banks from being refreshed. Not tested.
+   * - Unsaved taps written during a snapshot
+     - A window write to a DFE tap or a precoder shadow tap abandons a
+       running snapshot, although neither is saved (Interface Specification,
+       section 14.2). Only the preset words are exempt (Design Review, T15).
+       A host that rewrites these taps often in DATA can keep the banks from
+       being refreshed.
    * - Cable class of the preset
      - The block does not choose the preset. The adaptive tests write the
        preset of the channel's own length, the pair average of the MMSE
@@ -243,13 +244,13 @@ weaknesses found by probes and by reasoning.
        no guard failure. Its exported DFE lies 0.12 to 0.13 from the MMSE
        precoder against 0.01 to 0.04 for the other seeds. The cause was not
        found.
-   * - DFE summing-point clamp in a flush cycle
-     - ``dk_dfe`` masks the clamp of its summing point with the flush before
-       the event register, so the clamp of a vector arriving in the flush
-       cycle is dropped, while the Interface Specification, section 11, has
-       the events leave unmasked and the register file drop those of the
-       flush cycle. No test or proof covers the case, and whether such a
-       vector can clamp at all has not been analysed.
+   * - Gate-level unit benches after the shared helpers
+     - ``tb_gl_ffe``, ``tb_gl_dfe``, ``tb_echo`` and ``tb_next`` take their
+       helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then all four
+       have been built and run on the RTL in place of a netlist, with the same
+       output as before, and ``make gl-unit-echo`` has passed on a netlist of
+       ``dk_echo`` synthesized at its layout size. ``tb_gl_ffe``,
+       ``tb_gl_dfe`` and ``tb_next`` have not run on a netlist since.
    * - Echo and NEXT update saturation timing
      - Every signal that goes from one unit to another leaves its unit from
        a register. The update saturation of the echo and NEXT cancellers

@@ -269,6 +269,11 @@ own tests.
      - A bus write and an update meeting on one coefficient of the echo,
        NEXT, FFE and DFE (the bus write wins, a read returns the value before
        the update), and update saturation counts.
+   * - ``dfe_clamp_flush``
+     - A summing-point clamp on every TRAIN vector up to a rate change, so
+       that a clamping vector stands at every stage from ``c_adc + 16`` to
+       ``c_adc + 20`` in the flush cycle: ``SAT_DFE`` counts exactly the
+       vectors whose ``c_adc + 20`` is before the flush cycle.
    * - ``partner_loss`` (unit)
      - Partner-side loss of the precoder against a double-precision direct
        form on the 100 m 10G coefficient sets.
@@ -284,7 +289,9 @@ own tests.
      - SECDED code against an independent computation (every single-bit error
        corrected, every double-bit error detected); snapshots with and without
        APB traffic, promotion and rollback with every holder word checked;
-       every abandon cause, also in the completion cycle; bank commands on
+       every abandon cause, also in the completion cycle; preset writes that
+       leave a snapshot running and writes just outside the preset ranges
+       that abandon it; bank commands on
        every state and every pair of coinciding commands; rollback with no
        valid bank; single and double injected errors; stop and flush during a
        rollback; reset in mid-snapshot and mid-rollback with an access in the
@@ -424,6 +431,11 @@ own tests.
        flush and ``full_retrain_o`` rises at the end of the second cycle after
        that strobe. The ``rb_empty`` path itself cannot be reached at the top
        level (see the known issues).
+   * - ``recov_snap_preset``
+     - Window writes to the first and last FFE and DFE preset words during a
+       snapshot in DATA: the snapshot completes and is counted, the presets
+       read back as written, and a tap write in the next snapshot abandons
+       it.
    * - ``thp_bus_b1_limit``
      - Bus writes to precoder tap 1 below, at and beyond the limit, both
        signs, including words whose upper 16 bits are not a sign extension:

@@ -229,7 +229,7 @@ module dk_dfe
     logic [CorrWidth-1:0] corr_sum;
     logic [CorrWidth-1:0] corr_carry;
 
-    dk_dfe_csa #(
+    dk_csa_comb #(
       .Operands (Count),
       .Width    (SumWidth)
     ) u_tree (
@@ -238,7 +238,7 @@ module dk_dfe
       .carry_o   (tree_carry)
     );
 
-    dk_dfe_csa #(
+    dk_csa_comb #(
       .Operands (Count),
       .Width    (CorrWidth)
     ) u_corr (
@@ -265,7 +265,7 @@ module dk_dfe
     assign nine_ops[7] = corr_carry_ext;
     assign nine_ops[8] = SumWidth'(31);
 
-    dk_dfe_csa #(
+    dk_csa_comb #(
       .Operands (9),
       .Width    (SumWidth)
     ) u_nine (
@@ -338,7 +338,7 @@ module dk_dfe
         logic [SumWidth-1:0] sum;
         logic [SumWidth-1:0] carry;
 
-        dk_dfe_csa #(
+        dk_csa_comb #(
           .Operands (2 * NearTaps + 1),
           .Width    (SumWidth)
         ) u_csa (
@@ -618,8 +618,9 @@ module dk_dfe
     end
   end
 
-  // The event leaves from its register. One falling in the flush cycle is
-  // dropped by the register file, which sees the flush in that cycle.
+  // The event leaves from its register. A clamp loaded in the flush cycle
+  // belongs to a vector the flush kills and is masked here, and an event
+  // falling in the flush cycle is dropped by the register file.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sat_evt_q <= 1'b0;
