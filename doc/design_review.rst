@@ -8,7 +8,8 @@ Disko-DSP Design Review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through the plan and
 recomputed its budgets. A second review of the plan added the cases of section
-3, and a review of the training redesign added the cases of section 8.
+3, a review of the training redesign added the cases of section 8, and a
+review of the cable diagnostics plan added the cases of section 9.
 Every fault that held is listed below with its severity, the fix in the
 design, and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -948,3 +949,71 @@ finding without a fix is also listed in the known issues.
      - The B1 compare in one cycle is about 2 ns, and the preset words and passes add about 21,000 flops.
      - ``make syn-super`` gives +853 ps, ``make syn-ffe`` 363,068 cells at +321.6 ps and ``make syn-dfe`` 57,749 cells at +566.4 ps.
      - ``make syn-super``, ``make syn-ffe``, ``make syn-dfe``
+
+9 Review of the cable diagnostics plan
+======================================
+
+The plan of the cable diagnostics (``dk_diag``) was reviewed before its
+specification by a reviewer who had only the requirements, the plan and the
+Interface Specification of release 1.0. The table below lists the findings
+D1 to D5 with the fix in the Interface Specification, section 16, and the
+tests that cover each.
+
+.. list-table:: Cable diagnostics review
+   :header-rows: 1
+   :widths: 5 8 29 30 28
+
+   * - Ref
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - D1
+     - high
+     - The echo taps are read after the digital AGC. With the partner
+       sending in DATA, ``GA`` falls to about 0.45 of its QUIET value on a
+       30 m cable, so an open at twice its fault threshold in QUIET reads as
+       high impedance in DATA, and a mismatch disappears.
+     - Every threshold is given before the AGC. The engine reads the pair's
+       ``GA`` first and scales each threshold by it (section 16.2), and
+       ``DIAG_GA`` reports the gain that was used.
+     - ``diag_live_10g``, ``diag_live_5g_ap`` (the same sections scanned in
+       QUIET and in DATA at different gains give the same class and
+       distances within the tolerance)
+   * - D2
+     - medium
+     - A skip, origin and threshold segments counted in taps and shared by
+       every rate fit one rate only. Set for 10G, a 2.5G scan starts 4.6 m
+       out and misses a short at 3 m. Set for 2.5G, a 10G scan reports the
+       hybrid's own tail at 0.4 m on every pair.
+     - Every setting counted in taps is in a register set per rate, chosen
+       by the current rate at the start, with reset values per build
+       (section 16.3).
+     - ``diag_<rate>_a`` and ``diag_<rate>_b`` at every rate of both builds
+       with the reset settings, each with a fault at the first scanned tap
+   * - D3
+     - medium
+     - The echo moves in the canceller with each pair's receive phase. An
+       origin calibrated at phase 0 puts a fault at 4.0 m at 4.9 m on a pair
+       locked 1.7 taps later, outside the tolerance.
+     - The origin of each pair is the hybrid peak found in a leading window
+       of its own taps, plus a per-rate calibration offset, and the skip
+       counts from it (section 16.2).
+     - ``diag_2g5_b`` (pair 0 sampled 2 symbols late, pair 3 1.7 symbols
+       early)
+   * - D4
+     - low
+     - A reflection whose peak lies just past the last tap (an open at about
+       31.6 m at 10G) is reported as a whole high-impedance reflection.
+     - A run that contains the last tap carries ``CUT``, and one that starts
+       at the first scanned tap carries ``TAIL`` (section 16.2).
+     - ``diag_<rate>_a`` (``TAIL`` passes; the opens at the reach limit fail
+       and are listed in the known issues)
+   * - D5
+     - low
+     - A block reset that aborts a scan and still raises ``DIAG_DONE``
+       cannot be built, because the reset clears the status too.
+     - A block reset clears the results to class none, ``DIAG_STATUS``,
+       ``DIAG_ERR_CNT`` and ``DIAG_DONE`` (section 16.5).
+     - ``diag_reset_midscan``, ``diag_reset_midscan_ap`` (reset in mid-scan,
+       then a results read and a start in the first access after reset)
