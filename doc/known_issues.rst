@@ -89,37 +89,19 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
-   * - ``diag_10g_a``
-     - Pair 3 holds a 1 m section of 120 ohm at 8.0 m and reports no
-       reflection. On the channel's echo taps at unit gain its peak falls
-       between taps 70 and 71 (1,570 and 2,483), below ``MISMATCH[1]`` of
-       2,725. The reset mismatch thresholds lie near 0.07 of a full
-       reflection at the far end of each segment (Interface Specification,
-       section 16.3), so a section with a reflection coefficient of 0.09 to
-       0.11 clears them by at most 1.7 times and falls below them when the
-       sampling phase splits its peak. The design and the bit-exact model
-       agree, and the scan rule applied to the taps read back gives the same
-       class.
-   * - ``diag_normal_100m_5g``, ``diag_normal_100m_5g_ap``
-     - On the terminated 100 m 5G channel pair 1 reports high impedance at
-       the first scanned tap (tap 15, 1.78 m) with ``TAIL``. The channel
-       model places a connector of pair 1 at 1.8 m with a reflection
-       coefficient of about 0.045, which lands on the first scanned tap.
-       With the analog gain of the 100 m case it reaches 1.12 times
-       ``MISMATCH[0]`` in the full build (1.05 times on the ideal taps of the
-       ap build). The 30 m and 55 m cases and the 100 m 2.5G case stay below
-       0.91 times.
-   * - ``diag_5g_b_ap``
-     - Pair 3 holds a 1 m section of 80 ohm at 12.0 m. Its first, negative
-       reflection stays below the mismatch threshold, while the positive
-       reflection of the section's far end clears it, so the pair reports
-       high impedance at 13.0 m. The design and the bit-exact model agree.
-   * - ``diag_live_5g_ap``
-     - Pair 2, a 1 m section of 120 ohm at 20.0 m, peaks at 1,469 on the
-       ideal taps at unit gain against ``MISMATCH[4]`` of 1,796 in the ap
-       build and reports no reflection in QUIET and in DATA. The other three
-       pairs give the same class and distance in both scans. The design and
-       the bit-exact model agree.
+   * - ``diag_10g_a``, ``diag_5g_a``, ``diag_2g5_a``
+     - Pair 2 holds an open at the reach limit of the full build (31.35,
+       62.70 and 125.40 m, peak at tap 254 or 255) and reports high or low
+       impedance at 27.14, 59.11 and 104.99 m without ``CUT``. The part of
+       the reflection beyond the last tap is never cancelled, so in QCAN the
+       taps near the end of the window keep moving by several hundred at
+       unit gain (up to about 940 at 10G and 520 at 5G). The reset mismatch
+       thresholds of the last segments (Interface Specification, section
+       16.3) lie below that, so a run of such taps is found ahead of the
+       open. The scan rule applied to the taps read back finds such runs
+       too, at other taps on each read. The design and the bit-exact model
+       agree. The ap build, whose last segments have higher thresholds,
+       passes the same cases.
 
 3 Missed targets and open weaknesses
 ====================================
@@ -133,22 +115,13 @@ weaknesses found by probes and by reasoning.
 
    * - Item
      - Description
-   * - Diagnostic thresholds for short sections
-     - The reset mismatch thresholds leave the 1 m sections of 120 and 80
-       ohm of the fault cases between 0.9 and 1.7 times the threshold on the
-       channel's taps (``dv/py/diag_expect.py``), so such a section is found
-       or missed depending on its distance and the sampling phase. Opens and
-       shorts clear the fault threshold by 1.75 to 3.1 times at every rate
-       of both builds.
-   * - Diagnostic reflections past the last tap
-     - The part of a reflection beyond the canceller window is never
-       cancelled and keeps the taps near the end of the window moving by up
-       to about 940 at 10G and 520 at 5G (unit gain, reset ``CANC_Q``),
-       which is above the mismatch thresholds of the last segment. A
-       bit-exact model run with a QCAN shorter than that of the tests
-       reported an open at the 5G reach limit as low impedance at tap 252
-       from such a run. The tests at the reach limit pass with their QCAN of
-       48,000 symbols on one seed.
+   * - Diagnostic tests on the sizing cases
+     - The diagnostic tests use the same channel models and 1 m sections on
+       which the reset thresholds were sized (Diagnostic threshold sizing,
+       below). On the ideal taps the sections of the fault cases clear their
+       mismatch threshold by 1.04 to 2.5 times and the opens and shorts
+       their fault threshold by 1.7 to 3.1 times (``dv/py/diag_expect.py``),
+       so passing tests say little about other cables or sampling phases.
    * - Diagnostic scans in DATA
      - ``diag_live_*`` start DATA from the case's coefficients at unit gain
        instead of training through TRAIN, and set the QUIET gain by a write
