@@ -95,13 +95,21 @@ list is the authority, and this section groups its entries.
        impedance at 27.14, 59.11 and 104.99 m without ``CUT``. The part of
        the reflection beyond the last tap is never cancelled, so in QCAN the
        taps near the end of the window keep moving by several hundred at
-       unit gain (up to about 940 at 10G and 520 at 5G). The reset mismatch
+       unit gain (up to about 940 at 10G and 520 at 5G in a probe outside
+       the suite). The reset mismatch
        thresholds of the last segments (Interface Specification, section
        16.3) lie below that, so a run of such taps is found ahead of the
        open. The scan rule applied to the taps read back finds such runs
        too, at other taps on each read. The design and the bit-exact model
        agree. The ap build, whose last segments have higher thresholds,
        passes the same cases.
+   * - ``diag_quiet_settle`` (``make test-long``)
+     - At 2.5G in the full build the largest error of the scanned echo taps
+       after the 48,000 QCAN symbols of the diagnostic tests is 20.4 at unit
+       gain, above the limit of 8.5 (10 % of the smallest mismatch threshold,
+       which the revised reset settings lowered from 183 to 85). The
+       diagnostic tests at 2.5G pass except ``diag_2g5_a`` above, whose
+       failure comes from the reach-limit open. A longer QCAN was not tried.
 
 3 Missed targets and open weaknesses
 ====================================

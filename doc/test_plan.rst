@@ -564,24 +564,25 @@ The diagnostic tests take their expected values from the true fault
 positions that the channel generator writes into each fault case (metres
 and round-trip symbols), never from a scan. QUIET runs 320 strobes of HOLD
 and QSET and then 48,000 symbols of QCAN at the reset ``CANC_Q``. Of the
-lengths tried it is the shortest after which every scanned echo tap lies
+lengths tried it was the shortest after which every scanned echo tap lay
 within 10 % of the rate's smallest mismatch threshold of its value on the
-channel, at every rate of both builds. ``diag_quiet_settle`` (``make
+channel, at every rate of both builds, with the first reset thresholds of
+section 16.3. ``diag_quiet_settle`` (``make
 test-long``) checks this on the fault cases ``b`` and reports the error
 after 40,000 symbols too. The table below gives the errors of one run
-(seed 42), of which only 5G in the ap build met its limit after 40,000
-symbols.
+(seed 42) against the limits of the revised reset thresholds. The 2.5G rate
+of the full build misses its limit (Known Issues).
 
 .. table:: Largest scanned echo tap error after QCAN, unit gain (``make test-long``)
 
    =====  =====  =====  ===============  ===============
    Build  Rate   Limit  40,000 symbols   48,000 symbols
    =====  =====  =====  ===============  ===============
-   full   10G    80     84               35
-   full   5G     42     86               28
-   full   2.5G   18     60               16
-   ap     5G     115    85               57
-   ap     2.5G   62     66               21
+   full   10G    52     84               30
+   full   5G     28     77               25
+   full   2.5G   8.5    64               20
+   ap     5G     76     85               38
+   ap     2.5G   39     58               27
    =====  =====  =====  ===============  ===============
 
 A smaller ``CANC_Q``, tried in a probe outside the suite, left larger
