@@ -22,6 +22,8 @@ rtl/canc/dk_next.sv
 rtl/rx/dk_flag_window.sv
 rtl/rx/dk_ffe_lms.sv
 rtl/rx/dk_ffe_adjoint.sv
+rtl/rx/dk_ffe_filt.sv
+rtl/rx/dk_ffe_coef.sv
 rtl/rx/dk_ffe.sv
 rtl/rx/dk_dfe_csa.sv
 rtl/rx/dk_dfe.sv

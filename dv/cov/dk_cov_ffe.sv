@@ -19,7 +19,7 @@ module dk_cov_ffe (
 
 endmodule
 
-bind dk_ffe dk_cov_ffe u_cov_ffe (
+bind dk_ffe_coef dk_cov_ffe u_cov_ffe (
   .clk_i     (clk_i),
   .rst_ni    (rst_ni),
   .bus_i     (bus_write),

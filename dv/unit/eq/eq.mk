@@ -9,7 +9,8 @@ EQ_CYCLES ?= 200000
 RTL_DIR   ?= $(EQ_ROOT)/rtl
 
 EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_window.sv \
-           rx/dk_ffe_lms.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv rx/dk_ffe.sv \
+           rx/dk_ffe_lms.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv \
+           rx/dk_ffe_filt.sv rx/dk_ffe_coef.sv rx/dk_ffe.sv \
            rx/dk_dfe_csa.sv rx/dk_dfe.sv)
 
 # build, period: the full build at 10G and 5G, the ap build at 5G

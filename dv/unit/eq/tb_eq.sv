@@ -488,9 +488,9 @@ module tb_eq;
       cycles_out++;
 
       for (int k = 0; k < FfeTaps; k++) begin
-        if (sext(longint'(u_ffe.coef_q[k]), FfeCoefWidth) != coef_m[k]) begin
+        if (sext(longint'(u_ffe.u_coef.coef_q[k]), FfeCoefWidth) != coef_m[k]) begin
           fail($sformatf("FFE tap %0d is %0d, expected %0d", k,
-                         sext(longint'(u_ffe.coef_q[k]), FfeCoefWidth), coef_m[k]));
+                         sext(longint'(u_ffe.u_coef.coef_q[k]), FfeCoefWidth), coef_m[k]));
         end
       end
       ffe_checks++;
