@@ -17,8 +17,9 @@ src=$(realpath "${PNR_SRC:-$repo}")
 root=$(realpath -m "${PNR_DIR:-${TMPDIR:-/tmp}/dk_pnr}")
 cores=${NUM_CORES:-2}
 units=("$@")
-# dk_ffe is left out, because its smallest size is beyond these machines
-(( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt timing dfe next echo thp_pair)
+# dk_ffe is beyond these machines whole, so its three parts stand in for it
+(( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt timing dfe next echo thp_pair
+                                  ffe_filt ffe_coef ffe_adjoint)
 
 case $root in
   "$repo" | "$repo"/*)

@@ -5,8 +5,8 @@
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
-# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next, ffe or
-# thp_pair (one pair's precoder of dk_thp)
+# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next, ffe,
+# ffe_filt, ffe_coef, ffe_adjoint or thp_pair (one pair's precoder of dk_thp)
 UNIT    ?= slicer
 
 # ============================================================================
@@ -24,7 +24,9 @@ UNIT    ?= slicer
 # which come to 31,140 cells. dk_ffe has 8 taps, the fewest its adder tree
 # and the taps beside the cursor allow, and still synthesizes to 124,084
 # cells, about 15,000 per tap. That size serves make syn-ffe UNIT_LAYOUT=1
-# and the gate-level bench, and make pnr leaves the unit out.
+# and the gate-level bench, and make pnr lays out its three parts instead,
+# each at the same 8 taps: the filter (ffe_filt), the taps with their
+# presets, bus port and update (ffe_coef) and the adjoint (ffe_adjoint).
 size_rxcond   := ApBuild 0
 size_slicer   := ApBuild 0
 size_timing   := ApBuild 0
@@ -37,6 +39,10 @@ size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
 size_thp_pair := Lanes 2 Taps 4
 size_dfe      := ApBuild 0 Taps 22
 size_ffe      := ApBuild 0 Taps 8
+
+size_ffe_filt    := Lanes 2 Taps 8
+size_ffe_coef    := Lanes 2 Taps 8
+size_ffe_adjoint := Lanes 2 Taps 8
 
 ifeq ($(origin size_$(UNIT)),undefined)
 $(error config.mk: no layout size for unit $(UNIT))

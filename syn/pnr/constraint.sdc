@@ -19,6 +19,7 @@ set budget {
   boundary  500     20      500      -20
   fanout    500     20      500      -20
   link      500     20      500      -20
+  window    1500    20      1000     -20
 }
 
 # reset
@@ -53,6 +54,16 @@ set budget {
 #   out max 500  wire to the neighbour and its setup time
 #   out min -20  hold time of the neighbour's register
 
+# window (the FFE error window flag, from the slicer flag register through
+# the flag OR of the taps part into the adjoint part, with no register
+# between the parts)
+#   in max  1500 the slicer register and wire into the FFE (500) and the
+#                OR in the taps part (1000), the adjoint part keeps 1000
+#   in min   20  the slicer flop at the fast corner with no gate in between
+#   out max 1000 wire into the adjoint part and its logic to the product
+#                tag register, the taps part keeps 1000 after its 500 input
+#   out min -20  hold time of the product tag register of the adjoint
+
 set port_class {
   reset     {rst_ni}
   boundary  {adc_valid_i adc_data_i tx_valid_i tx_ready_o tx_idx_i
@@ -64,6 +75,7 @@ set port_class {
              irq_o}
   fanout    {ctrl_i ctrl_o cfg_i cfg_o rec_cfg_i rec_cfg_o adapt_i adapt_o
              pair_i freeze_i cmd_i ckpt_cmd_o inject_i ckpt_inject_o}
+  window    {window_o err_window_flag_i}
 }
 
 # ============================================================================
