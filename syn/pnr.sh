@@ -17,9 +17,10 @@ src=$(realpath "${PNR_SRC:-$repo}")
 root=$(realpath -m "${PNR_DIR:-${TMPDIR:-/tmp}/dk_pnr}")
 cores=${NUM_CORES:-2}
 units=("$@")
-# dk_ffe is beyond these machines whole, so its three parts stand in for it
+# dk_ffe is beyond these machines whole, and so is its part ffe_coef at
+# 58,783 cells, so only the filter and the adjoint parts are taken
 (( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt timing dfe next echo thp_pair
-                                  ffe_filt ffe_coef ffe_adjoint)
+                                  ffe_filt ffe_adjoint)
 
 case $root in
   "$repo" | "$repo"/*)

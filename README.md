@@ -292,6 +292,9 @@ parameters that `syn/pnr/config.mk` sets.
 | `dk_thp_pair` | One pair's precoder recursion and output stages, two lanes, 4 taps | `Lanes 2 Taps 4` |
 | `dk_dfe` | Full build, one pair, 22 taps | `ApBuild 0 Taps 22` |
 | `dk_ffe` | Full build, one pair, 8 taps, synthesized only | `ApBuild 0 Taps 8` |
+| `dk_ffe_filt` | Filter datapath of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
+| `dk_ffe_coef` | Taps, presets, bus port, error window, tap update with its preconditioner passes, saturation event and main-tap measure of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
+| `dk_ffe_adjoint` | Adjoint error path of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
 
 A reduced size has the register stages and control logic of the full size.
 Each replica tree keeps its three register stages, with 4 levels of 3:2
@@ -331,7 +334,28 @@ logic and the bus port are unchanged. The following differences remain:
   and the output pipeline keep their full length, because the cancellers
   expect the adjoint error at the full-size latency. At 124,084 cells, about
   15,000 a tap, the unit still does not fit these machines, so it is
-  synthesized and simulated at this size but not laid out.
+  synthesized and simulated at this size and laid out in its three parts.
+
+`dk_ffe` consists of three modules, each of which is laid out on its own at
+the 8 taps of the unit: the filter datapath (`dk_ffe_filt`), the taps with
+their presets, bus port, error window and update (`dk_ffe_coef`, which holds
+`dk_ffe_lms`), and the adjoint error path (`dk_ffe_adjoint`). The split
+leaves the flattened Yosys elaboration of `dk_dsp` unchanged in both builds,
+with the same count of every cell type and width. The taps, the saturation
+flag of the filter and the clamp of the adjoint leave their parts from
+registers. The error window flag is the OR of the slicer flags with the
+window count, so it passes from `dk_ffe_coef` into `dk_ffe_adjoint` without
+a register. The SDC budgets that path as a port class of its own, given in
+the table below.
+
+| Port | Part | Maximum delay | Minimum delay |
+|------|------|---------------|---------------|
+| `window_o` (output) | `dk_ffe_coef` | 1,000 ps | -20 ps |
+| `err_window_flag_i` (input) | `dk_ffe_adjoint` | 1,500 ps | 20 ps |
+
+Together with the 500 ps input budget of the slicer flags, this gives the
+OR in `dk_ffe_coef` 1,000 ps and the adjoint 1,000 ps up to its product tag
+register.
 
 The table below gives the rule that each size parameter must meet.
 Elaboration stops with an error on a value that breaks it.
@@ -345,6 +369,8 @@ Elaboration stops with an error on a value that breaks it.
 | `Taps` | `dk_thp_pair` | At least twice `Lanes` |
 | `Taps` | `dk_dfe` | From twice the lane count to 48 |
 | `Taps` | `dk_ffe` | A multiple of 8 from 8 to 24 |
+| `Taps` | `dk_ffe_filt` | A multiple of 8 |
+| `Taps` | `dk_ffe_coef` | From 8 to 24 |
 
 The table below lists synthesis and slow-corner timing of the reduced units
 at their layout size, from the layout config and its SDC, whose maximum port
@@ -357,6 +383,9 @@ delays equal the 500 ps budgets of the synthesis tables above.
 | `dk_thp_pair`, 4 taps | 35,897 | +266 ps | `level_i` to the level-term register of lane 1 (the recursion loop +456 ps) | `make syn-thp_pair UNIT_LAYOUT=1` |
 | `dk_dfe`, 22 taps | 31,140 | +699 ps | `ffe_valid_i` to a head register of the feedback tree | `make syn-dfe UNIT_LAYOUT=1` |
 | `dk_ffe`, 8 taps | 124,084 | +486 ps | a preconditioner pass register to the next pass | `make syn-ffe UNIT_LAYOUT=1` |
+| `dk_ffe_filt`, 8 taps | 43,648 | +407 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_filt UNIT_LAYOUT=1` |
+| `dk_ffe_coef`, 8 taps | 58,783 | +779 ps | a preconditioner pass register to the next pass | `make syn-ffe_coef UNIT_LAYOUT=1` |
+| `dk_ffe_adjoint`, 8 taps | 27,913 | +769 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_adjoint UNIT_LAYOUT=1` |
 
 From the same flow, `dk_dfe` gave 28,417 cells at 20 taps, 33,635 at 24 and 37,922 at 28, and `dk_next` with three 8-tap cancellers gave 87,742 cells
 at +536 ps and `dk_thp_pair` with 8 taps 56,194 cells at +292 ps.
