@@ -5,7 +5,8 @@
 UNIT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 UNIT_REPO    := $(abspath $(UNIT_SYN_DIR)/..)
 
-# unit: rxcond, echo, next, ffe, dfe, slicer, timing, super, regs, ckpt or canc_fir
+# unit: rxcond, echo, next, ffe, dfe, slicer, timing, super, regs, ckpt, diag or
+# canc_fir
 UNIT         ?= rxcond
 UNIT_AP      ?= 0
 UNIT_TAPS    ?= 16

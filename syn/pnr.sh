@@ -19,7 +19,7 @@ cores=${NUM_CORES:-2}
 units=("$@")
 # dk_ffe is beyond these machines whole, and so is its part ffe_coef at
 # 58,783 cells, so only the filter and the adjoint parts are taken
-(( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt timing dfe next echo thp_pair
+(( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt diag timing dfe next echo thp_pair
                                   ffe_filt ffe_adjoint)
 
 case $root in

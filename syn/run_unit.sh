@@ -5,7 +5,7 @@
 #
 # Usage: syn/run_unit.sh [unit] [build folder]
 # Units: thp (default), rxcond, echo, next, ffe, dfe, slicer, timing, super,
-# regs, ckpt and canc_fir.
+# regs, ckpt, diag and canc_fir.
 # THP_TOP and THP_AP select the precoder top and build, UNIT_AP the build of
 # the other units and UNIT_TAPS the tap count of canc_fir. UNIT_LAYOUT=1
 # takes the unit at its layout size from syn/pnr/config.mk instead, which
@@ -15,7 +15,7 @@ set -euo pipefail
 
 repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 
-units=(thp rxcond echo next ffe dfe slicer timing super regs ckpt canc_fir)
+units=(thp rxcond echo next ffe dfe slicer timing super regs ckpt diag canc_fir)
 
 unit=thp
 if [[ $# -gt 0 && $1 != */* ]]; then

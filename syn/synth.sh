@@ -24,6 +24,7 @@ runs=(
   "ffe full" "ffe ap" "dfe full" "dfe ap" "timing full" "timing ap"
   "rxcond full" "rxcond ap" "slicer full" "slicer ap"
   "super full" "super ap" "regs full" "regs ap" "ckpt full" "ckpt ap"
+  "diag full" "diag ap"
 )
 
 one_run() {

@@ -16,7 +16,7 @@ set -euo pipefail
 
 repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 tmp=${TMPDIR:-/tmp}
-units=(${GL_UNITS:-regs super ckpt timing rxcond slicer})
+units=(${GL_UNITS:-regs super ckpt diag timing rxcond slicer})
 tests=("$@")
 (( ${#tests[@]} == 0 )) && tests=(${GL_TESTS:-data_30m_10g ffe_divergence})
 

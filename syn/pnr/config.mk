@@ -5,8 +5,9 @@
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
-# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, echo, next, ffe,
-# ffe_filt, ffe_coef, ffe_adjoint or thp_pair (one pair's precoder of dk_thp)
+# unit: rxcond, dfe, slicer, timing, regs, super, ckpt, diag, echo, next,
+# ffe, ffe_filt, ffe_coef, ffe_adjoint or thp_pair (one pair's precoder of
+# dk_thp)
 UNIT    ?= slicer
 
 # ============================================================================
@@ -34,6 +35,7 @@ size_timing   := ApBuild 0
 size_regs     := ApBuild 0
 size_super    := ApBuild 0
 size_ckpt     := ApBuild 0
+size_diag     := ApBuild 0
 
 size_echo     := ApBuild 0 EchoTaps 8
 size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
