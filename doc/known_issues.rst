@@ -19,15 +19,28 @@ is not built.
        whole block is not laid out, and the cancellers, the precoder pair and
        the DFE are laid out at reduced tap counts (README, Layout), so their
        fan-out paths and the deeper trees of the full size are not timed
-       after routing. ``dk_ffe`` is not laid out: at 8 taps, its smallest
-       size, it synthesizes to 124,084 cells at +485.6 ps
-       (``make syn-ffe UNIT_LAYOUT=1``), beyond what these machines route,
-       so its gate-level test runs on the synthesized netlist. The layouts
-       of ``dk_thp_pair`` (4 taps) did not finish: both of its detailed
-       routing runs were stopped from outside after global routing, so its
-       gate-level test ran on its synthesized netlist.
-       ``dk_super`` was laid out from the RTL before a flush cycle ended the
-       export.
+       after routing. ``dk_ffe`` is laid out in parts at 8 taps, its smallest
+       size. Its part ``dk_ffe_coef`` (the taps, presets, bus port and
+       update) synthesizes to 58,783 cells at +778.9 ps
+       (``make syn-ffe_coef UNIT_LAYOUT=1``), beyond what these machines
+       route, and is not laid out. It would need a further split, for
+       example at the lane-sum register of the update. The filter part
+       (43,648 cells, +407.1 ps) and the adjoint part (27,913 cells,
+       +768.5 ps) have not been laid out yet, because these machines run one
+       layout beside a full-size synthesis and the precoder pair and the
+       supervisor came first. The gate-level test of ``dk_ffe`` therefore
+       ran on the synthesized netlists of its three parts.
+       The layout of ``dk_thp_pair`` (4 taps) has not finished: both of its
+       earlier detailed routing runs were stopped from outside after global
+       routing, and its third run, on the RTL of release 1.0, had not
+       finished routing, so its gate-level test ran on its synthesized
+       netlist. ``dk_super`` was laid out from the RTL before a flush cycle
+       ended the export and has not been laid out again, because these
+       machines run one layout beside a full-size synthesis and the precoder
+       pair had not finished.
+       ``dk_diag`` and the ``dk_ckpt`` and ``dk_regs`` with the diagnostic
+       port have been synthesized (README) and checked for reset on their
+       synthesized netlists, but not laid out, for the same reason.
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the
@@ -310,16 +323,17 @@ weaknesses found by probes and by reasoning.
        comparison with the model, not through its own figure.
    * - Full-size synthesis
      - ``make synth`` finished its full-build runs of ``dk_echo`` (807,557
-       cells, +290 ps), ``dk_next`` (606,981 cells, +271 ps) and the whole
-       ``dk_thp`` (917,856 cells, +34 ps) in an earlier release, after 2.5 to
-       3.5 hours each in technology mapping. The remaining full-build runs
-       were stopped unfinished, so those units have figures from
-       ``make syn-<unit>`` only (README). The whole ``dk_thp`` figure of the
-       full build predates the 16-bit look-ahead coefficients and the
-       carry-save products and has not been run again. Its one-pair figure
-       from ``make syn-thp`` is current (+204 ps). In the ap build, only
-       ``dk_echo``, ``dk_next``, the whole ``dk_thp``, ``dk_ckpt``,
-       ``dk_super`` and ``dk_regs`` have figures.
+       cells, +290 ps) and ``dk_next`` (606,981 cells, +271 ps) in an
+       earlier release, after 2.5 to 3.5 hours each in technology mapping,
+       before the shared reducer and the registered saturation events. The
+       whole ``dk_thp`` was run again in the full build on the RTL of release
+       1.0 and gave 916,296 cells at +209.4 ps (README). The runs of
+       ``dk_next`` and then ``dk_echo`` on the same RTL followed it one after
+       the other and had not finished, so their figures are still the older
+       ones. The remaining full-build runs were stopped unfinished, so those
+       units have figures from ``make syn-<unit>`` only (README). In the ap
+       build, only ``dk_echo``, ``dk_next``, the whole ``dk_thp``,
+       ``dk_ckpt``, ``dk_super`` and ``dk_regs`` have figures.
    * - CI time
      - The last CI run took 2,958 s of wall time on an 8-core machine,
        against a budget of 30 minutes, and a whole run takes about 210 CPU
@@ -349,6 +363,19 @@ weaknesses found by probes and by reasoning.
        clocks after the input vector, a latency that was read from the RTL
        at the pair's ports, because no document gives it. Its recursion and
        codes come from the Interface Specification, section 4.2.
+   * - FFE window flag between parts
+     - The error window flag is the OR of the slicer flags with the window
+       count of ``dk_ffe_coef`` and enters ``dk_ffe_adjoint`` without a
+       register. The layout SDC splits the period between the two parts
+       (README, Layout), so the flag is timed in each part against its
+       budget and not along the whole path.
+   * - Equivalence of the FFE split
+     - The split of ``dk_ffe`` into parts was checked by the same cell count
+       per type and width in the flattened elaboration of ``dk_dsp``, both
+       builds, by ``make test-eq`` and by five top-level tests. A Yosys
+       equivalence proof of ``dk_ffe`` at 8 taps against the unsplit RTL
+       proved 9,381 of its 15,701 points and was stopped in its induction
+       step to free memory, so it is no result.
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
        models and no delays, so it shows X propagation only, not timing.

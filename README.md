@@ -95,7 +95,7 @@ Built in this release:
 - Unit boundaries: every signal from one unit to another leaves its unit
   from a register, so each unit is timed and laid out on its own.
 
-Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines, a finished layout of `dk_thp_pair`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair`, of the other two parts of `dk_ffe` and of `dk_diag`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -132,7 +132,7 @@ prints its wall and CPU time at the end.
 | `make pnr-<unit>` | Layout of one unit and its summary line |
 | `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
 | `make gl-unit-<unit>` | Gate-level test of `dk_echo`, `dk_next`, `dk_ffe`, `dk_dfe` or `dk_thp_pair` at its layout size in its own bench |
-| `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
+| `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_diag`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
 The last CI run, of the previous release, took 2,958 s of wall time against
 a budget of 30 minutes and 200 CPU minutes (see `doc/known_issues.rst`).
@@ -214,14 +214,15 @@ measured each figure is given.
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
 | `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 363,068 | +322 ps | a preconditioner pass register through the next pass | `make syn-ffe` |
-| `dk_thp` (whole, four pairs, before the 16-bit look-ahead coefficients and the carry-save products, not run since) | 917,856 | +34 ps | `x_q` to the look-ahead accumulator | `make synth` |
+| `dk_thp` (whole, four pairs) | 916,296 | +209 ps | an accumulator tap register to a DAC code register | `make syn-thp THP_TOP=dk_thp` |
 | `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
 | `dk_dfe` (with presets and the gain measure) | 57,749 | +566 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
 | `dk_timing` | 41,892 | +277 ps | `tim_y_i` to the detector product register | `make syn-timing` |
-| `dk_super` (with the recovery part and the export guard) | 15,492 | +853 ps | recovery configuration to the adaptation controls | `make syn-super` |
-| `dk_regs` | 11,453 | +1,390 ps | `mse_i` through the SNR margin to the read data register | `make syn-regs` |
+| `dk_super` (with the recovery part, the export guard and the export abort on a flush) | 15,834 | +852 ps | recovery configuration to the recovery interval register | `make syn-super` |
+| `dk_regs` (with the diagnostic registers) | 20,832 | +1,273 ps | `paddr_i` to the read data register | `make syn-regs` |
 | `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
-| `dk_ckpt` (with two `fakeram7_2048x39` macros) | 2,161 | +1,484 ps | `cmd_i` to the snapshot RAM address | `make syn-ckpt` |
+| `dk_ckpt` (with two `fakeram7_2048x39` macros and the diagnostic reads) | 2,465 | +1,468 ps | `cmd_i` to the address offset register | `make syn-ckpt` |
+| `dk_diag` | 9,344 | +991 ps | multiplier index register to the product register | `make syn-diag` |
 
 Counting the per-pair units four times and `dk_thp` whole, the units above
 add up to about 8.0 million cells (the full build without `dk_slicer`), with `dk_echo` and
@@ -235,7 +236,15 @@ remaining full-build runs of `make synth` were stopped unfinished, so those
 units have `make syn-<unit>` figures only. The `dk_echo` and `dk_next` runs were
 made before their carry-save reducer and round-robin checker became shared
 modules. The reducer was proven equal to the old trees by induction, and the
-checker is not synthesized. The earlier `dk_slicer` run gave +303 ps, the
+checker is not synthesized. The whole `dk_thp` was synthesized again in the
+full build from the RTL of release 1.0, with the 16-bit look-ahead
+coefficients and the carry-save products and before its carry-save wrapper
+became one module shared with `dk_dfe`. Its Yosys step took 1 h 50 min
+with a peak of 3.9 GB. Its figure replaces the one of 917,856 cells at +34 ps. The
+same runs of `dk_next` and then `dk_echo` followed it and had not finished
+(see `doc/known_issues.rst`), so the rows of these two units are still the
+older figures. The `dk_regs`, `dk_ckpt` and `dk_diag` rows come from the
+RTL with the cable diagnostics, whose `dk_super` is that of release 1.0. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
 +1,462 ps, and, before the export guard and the training registers, `dk_super`
@@ -285,7 +294,7 @@ parameters that `syn/pnr/config.mk` sets.
 | Unit | Layout size | Parameters |
 |------|-------------|------------|
 | `dk_rxcond`, `dk_slicer` | Full build, one pair | `ApBuild 0` |
-| `dk_timing`, `dk_regs`, `dk_super` | Full build, whole unit | `ApBuild 0` |
+| `dk_timing`, `dk_regs`, `dk_super`, `dk_diag` | Full build, whole unit | `ApBuild 0` |
 | `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros | `ApBuild 0` |
 | `dk_echo` | Full build, one pair, 8 taps | `ApBuild 0 EchoTaps 8` |
 | `dk_next` | Full build, one pair, one 8-tap canceller of the three, on an 89-code history | `ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1` |
@@ -334,14 +343,17 @@ logic and the bus port are unchanged. The following differences remain:
   and the output pipeline keep their full length, because the cancellers
   expect the adjoint error at the full-size latency. At 124,084 cells, about
   15,000 a tap, the unit still does not fit these machines, so it is
-  synthesized and simulated at this size and laid out in its three parts.
+  synthesized and simulated at this size and laid out in parts.
 
-`dk_ffe` consists of three modules, each of which is laid out on its own at
+`dk_ffe` consists of three modules, each with a layout size of its own at
 the 8 taps of the unit: the filter datapath (`dk_ffe_filt`), the taps with
 their presets, bus port, error window and update (`dk_ffe_coef`, which holds
-`dk_ffe_lms`), and the adjoint error path (`dk_ffe_adjoint`). The split
-leaves the flattened Yosys elaboration of `dk_dsp` unchanged in both builds,
-with the same count of every cell type and width. The taps, the saturation
+`dk_ffe_lms`), and the adjoint error path (`dk_ffe_adjoint`). The filter and
+the adjoint fit these machines. `dk_ffe_coef` comes to 58,783 cells, most of
+them in the update, which keeps its pipeline stages only from 8 taps up, so
+like the whole unit it is left out of `make pnr`. The split leaves the
+flattened Yosys elaboration of `dk_dsp` unchanged in both builds, with the
+same count of every cell type and width. The taps, the saturation
 flag of the filter and the clamp of the adjoint leave their parts from
 registers. The error window flag is the OR of the slicer flags with the
 window count, so it passes from `dk_ffe_coef` into `dk_ffe_adjoint` without
@@ -428,21 +440,30 @@ The routed `dk_regs` predates the split of the `ID` value into its fields,
 which gives the same constant.
 
 The layout of `dk_thp_pair` (4 taps) did not finish. It was placed, its
-clock tree built and globally routed, and both of its detailed routing runs
-were stopped from outside (the first at the end of a working session, the
-second with the shell that ran it), the last at 3,487 violations after its
-first repair pass, with no flow error. Its synthesis figures are in the
-table above.
+clock tree built and globally routed, and both of its earlier detailed
+routing runs were stopped from outside, the last at 3,487 violations after
+its first repair pass, with no flow error. A third run on the RTL of release
+1.0 (`make pnr-thp_pair`) had not finished routing. Its synthesis figures
+are in the table above.
+
+`dk_super` has not been laid out again from the RTL in which a flush cycle
+ends the export, and the parts `dk_ffe_filt` and `dk_ffe_adjoint`,
+`dk_diag`, and `dk_ckpt` and `dk_regs` with their diagnostic ports have
+not been laid out. These machines run one layout beside a full-size
+synthesis, and the precoder pair ran first. `make gl-reset-<unit>` passed on
+the synthesized netlists of the three parts of `dk_ffe`, of `dk_diag`, of
+`dk_ckpt` and `dk_regs` with the diagnostics and of `dk_super`.
 
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
-`dk_super`, `dk_ckpt`, `dk_timing`, `dk_rxcond` and `dk_slicer`, or its
+`dk_super`, `dk_ckpt`, `dk_diag`, `dk_timing`, `dk_rxcond` and `dk_slicer`, or its
 synthesized netlist where there is no layout, turns the ASAP7 cells into
 logic with the cell functions of the Liberty files, wraps it in the RTL port
 list and builds the full-build harness, which compares every output with the
 bit-exact model as in `make test`. It runs `data_30m_10g` and
-`ffe_divergence` by default. Both passed with the routed netlists of all
-six units.
+`ffe_divergence` by default. Both passed with the routed netlists of the
+six units before `dk_diag`. `dk_diag` has since been added to the list, and
+`make gl-top` has not been run with it.
 
 `make gl-unit-<unit>` runs one test of a datapath unit at its layout size in
 a bench of its own (`dv/gl/<unit>`), on its routed netlist, or on its
@@ -450,12 +471,14 @@ synthesized netlist at that size where there is no layout. The cells become
 logic in the same way, and every bench computes its expected values from the
 Interface Specification and fails on a missing netlist. The table below lists
 the runs. A copy of each netlist with one cell output inverted failed its
-bench, so the netlists are in the compared path.
+bench, so the netlists are in the compared path. For the parts of `dk_ffe`
+the inverted cell drove a bit of the adjoint error, and the bench reported
+10,912 failures.
 
 | Unit | Netlist | Stimulus and checks | Result | Make target |
 |------|---------|---------------------|--------|-------------|
 | `dk_echo`, 8 taps | routed | taps over the coefficient bus, random PAM16 codes at 10G, 5G and 2.5G with a flush between rates, two QUIET adaptation stretches; every canceller output, saturation event, history word and bus read | 8,287 vectors, 4,833 updates, pass | `make gl-unit-echo` |
 | `dk_next`, one 8-tap canceller | routed | the same for the replica | 8,283 vectors, 4,826 updates, pass | `make gl-unit-next` |
 | `dk_dfe`, 22 taps | synthesized and routed, one run each | summing point, decisions, update with its flag window and saturation, events, gain blocks, presets with the `b1` latch, bus reads, every output every cycle | 60,001 checks, pass | `make gl-unit-dfe` |
-| `dk_ffe`, 8 taps | synthesized | outputs, adjoint errors, saturation, main-tap flag and bus reads over 20,000 cycles with preconditioned updates and preset starts | 16,401 vectors, 10,527 updates, pass | `make gl-unit-ffe` |
+| `dk_ffe`, 8 taps | synthesized, whole and as its three parts joined by the RTL of `dk_ffe`, one run each | outputs, adjoint errors, saturation, main-tap flag and bus reads over 20,000 cycles with preconditioned updates and preset starts | 16,401 vectors, 10,527 updates, pass | `make gl-unit-ffe`, `make gl-unit-ffe GL_PARTS=1` |
 | `dk_thp_pair`, 4 taps | synthesized | four coefficient sets, 7,628 vectors at the 10G, 5G and 2.5G spacing; both codes of every vector against the recursion | 30,512 checks, pass | `make gl-unit-thp_pair` |
