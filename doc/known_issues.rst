@@ -27,8 +27,8 @@ is not built.
        example at the lane-sum register of the update. The filter part
        (43,648 cells, +407.1 ps) and the adjoint part (27,913 cells,
        +768.5 ps) have not been laid out yet, because these machines run one
-       layout beside a full-size synthesis and the precoder pair and the
-       supervisor came first. The gate-level test of ``dk_ffe`` therefore
+       layout beside a full-size synthesis, the precoder pair ran first and
+       the supervisor was next in line. The gate-level test of ``dk_ffe`` therefore
        ran on the synthesized netlists of its three parts.
        The layout of ``dk_thp_pair`` (4 taps) has not finished: both of its
        earlier detailed routing runs were stopped from outside after global
@@ -282,9 +282,10 @@ weaknesses found by probes and by reasoning.
        ``dk_ckpt`` are checked by the ``dk_ckpt`` unit testbench only, and the
        path through ``dk_diag`` by the top-level tests.
    * - ``dk_ckpt`` figures after the diagnostic buffer
-     - The synthesis and layout figures of ``dk_ckpt`` in the README were
-       measured before the diagnostic request buffer and the fourth
-       requester were added (67 registers), and have not been measured
+     - The synthesis figure of ``dk_ckpt`` in the README (2,465 cells,
+       +1,467.7 ps, ``make syn-ckpt``) includes the diagnostic request
+       buffer and the fourth requester. Its layout figures were measured
+       before they were added (67 registers) and have not been measured
        again.
    * - Canceller adaptation in DATA at the reset step
      - With ``CANC_D`` at its reset value, an echo tap pushed off its value
