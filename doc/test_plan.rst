@@ -62,11 +62,14 @@ with the model every cycle.
 Gate-level runs sit outside CI. ``make gl-reset-<unit>`` starts a unit
 netlist from X in Icarus and checks its control outputs out of reset.
 ``make gl-top`` builds the full-build harness with the routed or synthesized
-netlists of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_timing``,
-``dk_rxcond`` and ``dk_slicer`` in place of their RTL and runs
+netlists of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_diag``,
+``dk_timing``, ``dk_rxcond`` and ``dk_slicer`` in place of their RTL and runs
 ``data_30m_10g`` and ``ffe_divergence`` against the model as usual. A copy
 of the slicer netlist with one decision bit inverted on one condition failed
 ``data_30m_10g`` at cycle 8,793, so the netlists are in the compared path.
+``make gl-unit-ffe`` runs the ``dk_ffe`` bench on the whole netlist, or on
+the netlists of its three parts joined by the RTL of ``dk_ffe`` when the
+parts are routed or ``GL_PARTS=1`` is set.
 
 2 Test list
 ===========
