@@ -96,6 +96,16 @@ Built in this release:
   snapshots and raises the full-retrain request.
 - Unit boundaries: every signal from one unit to another leaves its unit
   from a register, so each unit is timed and laid out on its own.
+- Cable diagnostics `dk_diag` (Interface Specification, section 16): on a
+  host start, the echo taps of the selected pairs are read over the
+  coefficient bus at the lowest priority, the origin is taken at each pair's
+  hybrid peak, thresholds given before the AGC are scaled by the pair's
+  `GA`, and the first run of taps above them gives the class (no
+  reflection, open, short, high or low impedance, aborted), the `CUT` and
+  `TAIL` flags and the distance in centimetres. Flush, rate change, mode
+  change and rollback abort a scan, and `DIAG_DONE` is raised in every case.
+  An open at the reach limit of the full build is misreported, and the
+  layout of `dk_diag` is not finished (see `doc/known_issues.rst`).
 
 Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair`, of the other two parts of `dk_ffe` and of `dk_diag`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
@@ -275,6 +285,34 @@ register, one flop and one OR gate per unit earlier.
 | `dk_echo` (one pair, 128 taps, with its update logic) | 235,113 | +442 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_AP=1` |
 | `dk_next` (one pair, three 32-tap cancellers) | 175,885 | +479 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_AP=1` |
 | `dk_thp` (whole, four pairs) | 552,258 | +506 ps | fold count register to a product register | `make syn-thp THP_TOP=dk_thp THP_AP=1` |
+
+## Cable diagnostics
+
+The table below gives the reach of a scan with the reset settings, for a
+hybrid peak at tap 8 (Interface Specification, section 16.1).
+
+| Build | Rate | Metres per tap | First scanned tap | Last tap | Reach |
+|-------|------|----------------|-------------------|----------|-------|
+| full  | 10G  | 0.127 | 23 (1.9 m) | 255 | 31.5 m |
+| full  | 5G   | 0.255 | 16 (2.0 m) | 255 | 62.9 m |
+| full  | 2.5G | 0.510 | 13 (2.5 m) | 255 | 125.9 m |
+| ap    | 5G   | 0.255 | 16 (2.0 m) | 127 | 30.3 m |
+| ap    | 2.5G | 0.510 | 13 (2.5 m) | 127 | 60.6 m |
+
+The top-level tests train the echo cancellers in QUIET with a silent
+partner on fault cases of the channel generator (`dv/py/chan_gen.py
+--faults`, one fault per pair over the 30 m case), then scan the four
+pairs with the reset settings. The expected class and distance come from
+the true fault position that the generator writes into each case. The
+table below lists the results of `make test`.
+
+| Result | Measured | Target | Make target |
+|--------|----------|--------|-------------|
+| Opens, shorts, 120 and 80 ohm sections across each rate's reach, both builds (`diag_<rate>_a`, `diag_<rate>_b`) | class exact and distance within tolerance for every fault of the ap build and of `diag_10g_b`, `diag_5g_b`, `diag_2g5_b`; the open at the reach limit of the full build reads as high or low impedance 4 to 20 m short of it without `CUT` (`diag_10g_a`, `diag_5g_a`, `diag_2g5_a`, known failures) | class exact, distance within one tap plus 3 % | `make test` |
+| Terminated 30, 55 and 100 m channels (`diag_normal_*`) | no reflection on every pair | no reflection | `make test` |
+| Same fault in QUIET and in DATA at different `GA` (`diag_live_10g`, `diag_live_5g_ap`) | same class, distances within tolerance | same class and distance | `make test` |
+| Pair sampled 2 symbols late and one 1.7 symbols early (`diag_2g5_b`) | distance within tolerance | within tolerance | `make test` |
+| Aborts by each cause, start while busy, collisions with APB reads, snapshot and rollback, reset in mid-scan (`diag_abort_*`, `diag_start_*`, `diag_*_collision`, `diag_reset_midscan`, `diag_random`, both builds) | pass, every output equal to the bit-exact model in every cycle; the rollback and the snapshot keep their cycles | as the Interface Specification, sections 14.1 and 16 | `make test` |
 
 ## Layout
 
