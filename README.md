@@ -145,7 +145,7 @@ failing that, both packages into a virtual environment under `build/venv`.
 | `make coverage` | `make test` on coverage builds, then line, branch and cover point figures of the RTL, failing below 90 % or on an unhit cover point |
 | `make test-long` | Longer runs of the same tests, the long adaptation runs and the adaptive runs on the channel lengths that `make test` leaves out |
 | `make test-top-model` | The top-level tests with the model standing in for the design |
-| `make mutants` | Runs the mutant table (deliberate test bugs, 41 rows), each mutant on a copy of `rtl/` |
+| `make mutants` | Runs the mutant table (deliberate test bugs, 45 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
 | `make pnr` | Layout of every unit that fits these machines, one after the other, and the layout summary |
