@@ -639,8 +639,9 @@ written by hand for the training redesign: the preconditioner and the gain
 measure (``ffe-004``, ``dfe-004``, against ``make test-eq``) and the TDFE
 exit, the export guard and the restart limit (``super-008`` to
 ``super-010``, against ``make test-sched``). Four rows were drawn later
-in ``dk_diag`` and ``dk_ckpt_diag`` by the same script, against
-``diag_random`` (``diag-001`` to ``diag-004``), 45 rows in all. A row is
+by the same script from the lines of ``dk_diag`` and ``dk_ckpt_diag``, and
+all four fell in ``dk_diag`` (``diag-001`` to ``diag-004``, against
+``diag_random``), 45 rows in all. A row is
 killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries
