@@ -365,15 +365,15 @@ weaknesses found by probes and by reasoning.
        that wide step fields are carried to the cancellers only through the
        comparison with the model, not through its own figure.
    * - Full-size synthesis
-     - ``make synth`` finished its full-build runs of ``dk_echo`` (807,557
-       cells, +290 ps) and ``dk_next`` (606,981 cells, +271 ps) in an
-       earlier release, after 2.5 to 3.5 hours each in technology mapping,
-       before the shared reducer and the registered saturation events. The
-       whole ``dk_thp`` was run again in the full build on the RTL of release
-       1.0 and gave 916,296 cells at +209.4 ps (README). The runs of
-       ``dk_next`` and then ``dk_echo`` on the same RTL followed it one after
-       the other and had not finished, so their figures are still the older
-       ones. The remaining full-build runs were stopped unfinished, so those
+     - ``make synth`` finished its full-build run of ``dk_echo`` (807,557
+       cells, +290 ps) in an earlier release, after 2.5 to 3.5 hours in
+       technology mapping, before the shared reducer and the registered
+       saturation events. The whole ``dk_thp`` and then ``dk_next`` were run
+       again in the full build on the RTL of release 1.0 and gave 916,296
+       cells at +209.4 ps and 608,916 cells at +242.4 ps (README). The run
+       of ``dk_echo`` on the same RTL was not started, because it takes
+       hours and the machine was fully loaded, so its figure is still the
+       older one. The remaining full-build runs were stopped unfinished, so those
        units have figures from ``make syn-<unit>`` only (README). In the ap
        build, only ``dk_echo``, ``dk_next``, the whole ``dk_thp``,
        ``dk_ckpt``, ``dk_super`` and ``dk_regs`` have figures.

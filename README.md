@@ -236,7 +236,7 @@ measured each figure is given.
 | Unit | Cells | Worst setup slack | Worst path | Make target |
 |------|-------|-------------------|------------|-------------|
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
-| `dk_next` (one pair, three 64-tap cancellers) | 606,981 | +271 ps | `ctrl_i` (rate) to a product register | `make synth` |
+| `dk_next` (one pair, three 64-tap cancellers) | 608,916 | +242 ps | `ctrl_i` (rate) to a product register | `make syn-next` |
 | `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 363,068 | +322 ps | a preconditioner pass register through the next pass | `make syn-ffe` |
 | `dk_thp` (whole, four pairs) | 916,296 | +209 ps | an accumulator tap register to a DAC code register | `make syn-thp THP_TOP=dk_thp` |
 | `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
@@ -264,10 +264,11 @@ checker is not synthesized. The whole `dk_thp` was synthesized again in the
 full build from the RTL of release 1.0, with the 16-bit look-ahead
 coefficients and the carry-save products and before its carry-save wrapper
 became one module shared with `dk_dfe`. Its Yosys step took 1 h 50 min
-with a peak of 3.9 GB. Its figure replaces the one of 917,856 cells at +34 ps. The
-same runs of `dk_next` and then `dk_echo` followed it and had not finished
-(see `doc/known_issues.rst`), so the rows of these two units are still the
-older figures. The `dk_regs`, `dk_ckpt` and `dk_diag` rows come from the
+with a peak of 3.9 GB. Its figure replaces the one of 917,856 cells at +34 ps. `dk_next`
+was synthesized after it from the same RTL (`make syn-next`, 608,916 cells
+at +242 ps, which replace 606,981 cells at +271 ps). The run of `dk_echo`
+was not started, because it takes hours and the machine was fully loaded,
+so its row is still the older figure (see `doc/known_issues.rst`). The `dk_regs`, `dk_ckpt` and `dk_diag` rows come from the
 RTL with the cable diagnostics, whose `dk_super` is that of release 1.0. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
 and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
