@@ -32,8 +32,9 @@ is not built.
        ran on the synthesized netlists of its three parts.
        The layout of ``dk_thp_pair`` (4 taps) has not finished: both of its
        earlier detailed routing runs were stopped from outside after global
-       routing, and its third run, on the RTL of release 1.0, had not
-       finished routing, so its gate-level test ran on its synthesized
+       routing, and its third run, on the RTL of release 1.0, was stopped
+       in the first iteration of detailed routing at 80 % with 5,717
+       violations, so its gate-level test ran on its synthesized
        netlist. ``dk_super`` was laid out from the RTL before a flush cycle
        ended the export and has not been laid out again, because these
        machines run one layout beside a full-size synthesis and the precoder

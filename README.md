@@ -496,7 +496,9 @@ The layout of `dk_thp_pair` (4 taps) did not finish. It was placed, its
 clock tree built and globally routed, and both of its earlier detailed
 routing runs were stopped from outside, the last at 3,487 violations after
 its first repair pass, with no flow error. A third run on the RTL of release
-1.0 (`make pnr-thp_pair`) had not finished routing. Its synthesis figures
+1.0 (`make pnr-thp_pair`), on a fully loaded machine, was stopped in the
+first iteration of detailed routing at 80 % with 5,717 violations, because
+it could not finish before the landing. Its synthesis figures
 are in the table above.
 
 `dk_super` has not been laid out again from the RTL in which a flush cycle
