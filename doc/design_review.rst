@@ -1007,8 +1007,8 @@ tests that cover each.
        31.6 m at 10G) is reported as a whole high-impedance reflection.
      - A run that contains the last tap carries ``CUT``, and one that starts
        at the first scanned tap carries ``TAIL`` (section 16.2).
-     - ``diag_<rate>_a`` (``TAIL`` passes; the opens at the reach limit fail
-       and are listed in the known issues)
+     - ``diag_<rate>_a`` (a fault at the first scanned tap with ``TAIL`` and
+       an open at the reach limit with ``CUT``, at every rate of both builds)
    * - D5
      - low
      - A block reset that aborts a scan and still raises ``DIAG_DONE``

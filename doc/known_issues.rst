@@ -94,27 +94,14 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
-   * - ``diag_10g_a``, ``diag_5g_a``, ``diag_2g5_a``
-     - Pair 2 holds an open at the reach limit of the full build (31.35,
-       62.70 and 125.40 m, peak at tap 254 or 255) and reports high or low
-       impedance at 27.14, 59.11 and 104.99 m without ``CUT``. The part of
-       the reflection beyond the last tap is never cancelled, so in QCAN the
-       taps near the end of the window keep moving by several hundred at
-       unit gain (up to about 940 at 10G and 520 at 5G in a probe outside
-       the suite). The reset mismatch
-       thresholds of the last segments (Interface Specification, section
-       16.3) lie below that, so a run of such taps is found ahead of the
-       open. The scan rule applied to the taps read back finds such runs
-       too, at other taps on each read. The design and the bit-exact model
-       agree. The ap build, whose last segments have higher thresholds,
-       passes the same cases.
    * - ``diag_quiet_settle`` (``make test-long``)
      - At 2.5G in the full build the largest error of the scanned echo taps
        after the 48,000 QCAN symbols of the diagnostic tests is 20.4 at unit
-       gain, above the limit of 8.5 (10 % of the smallest mismatch threshold,
-       which the revised reset settings lowered from 183 to 85). The
-       diagnostic tests at 2.5G pass except ``diag_2g5_a`` above, whose
-       failure comes from the reach-limit open. A longer QCAN was not tried.
+       gain, above the limit of 8.5 (10 % of the smallest mismatch threshold
+       of that run, 85). The mismatch thresholds of segments 5 to 7 of the
+       full build were raised afterwards (section 16.3), which makes the
+       limit 18.3, still below 20.4, and the test was not run again. The
+       diagnostic tests at 2.5G pass. A longer QCAN was not tried.
 
 3 Missed targets and open weaknesses
 ====================================

@@ -104,8 +104,7 @@ Built in this release:
   reflection, open, short, high or low impedance, aborted), the `CUT` and
   `TAIL` flags and the distance in centimetres. Flush, rate change, mode
   change and rollback abort a scan, and `DIAG_DONE` is raised in every case.
-  An open at the reach limit of the full build is misreported, and the
-  layout of `dk_diag` is not finished (see `doc/known_issues.rst`).
+  The layout of `dk_diag` is not finished (see `doc/known_issues.rst`).
 
 Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair`, of the other two parts of `dk_ffe` and of `dk_diag`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
@@ -309,7 +308,7 @@ table below lists the results of `make test`.
 
 | Result | Measured | Target | Make target |
 |--------|----------|--------|-------------|
-| Opens, shorts, 120 and 80 ohm sections across each rate's reach, both builds (`diag_<rate>_a`, `diag_<rate>_b`) | class exact and distance within tolerance for every fault of the ap build and of `diag_10g_b`, `diag_5g_b`, `diag_2g5_b`; the open at the reach limit of the full build reads as high or low impedance 4 to 20 m short of it without `CUT` (`diag_10g_a`, `diag_5g_a`, `diag_2g5_a`, known failures) | class exact, distance within one tap plus 3 % | `make test` |
+| Opens, shorts, 120 and 80 ohm sections across each rate's reach, both builds (`diag_<rate>_a`, `diag_<rate>_b`) | class exact and distance within tolerance for every fault, `TAIL` on the fault at the first scanned tap and `CUT` on the open at the reach limit | class exact, distance within one tap plus 3 % | `make test` |
 | Terminated 30, 55 and 100 m channels (`diag_normal_*`) | no reflection on every pair | no reflection | `make test` |
 | Same fault in QUIET and in DATA at different `GA` (`diag_live_10g`, `diag_live_5g_ap`) | same class, distances within tolerance | same class and distance | `make test` |
 | Pair sampled 2 symbols late and one 1.7 symbols early (`diag_2g5_b`) | distance within tolerance | within tolerance | `make test` |
