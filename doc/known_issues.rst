@@ -381,6 +381,12 @@ weaknesses found by probes and by reasoning.
        mutation changes the signals of the model (``rxcond-003``,
        ``slicer-002``, ``regs-001``, 220 to 330 CPU seconds each, because
        the whole model is compiled again). No test length was trimmed.
+       With the cable diagnostics, one run on a clean clone limited to cores
+       2 to 7 of a loaded machine took 44 min 44 s and 189.2 CPU minutes,
+       over both limits (README, Running). Its suite took 66.7 CPU minutes
+       for 236 tests, and its mutant table 73.3 CPU minutes for 45 rows. A
+       two-core run of the present tree has not been made, so the two-core
+       limit is shown only for the earlier tree.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

@@ -640,8 +640,8 @@ measure (``ffe-004``, ``dfe-004``, against ``make test-eq``) and the TDFE
 exit, the export guard and the restart limit (``super-008`` to
 ``super-010``, against ``make test-sched``). Four rows were drawn later
 by the same script from the lines of ``dk_diag`` and ``dk_ckpt_diag``, and
-all four fell in ``dk_diag`` (``diag-001`` to ``diag-004``, against
-``diag_random``), 45 rows in all. A row is
+all four fell in ``dk_diag`` (``diag-001`` to ``diag-003`` against
+``diag_random``, ``diag-004`` against ``diag_abort_mode``), 45 rows in all. A row is
 killed when its test fails, the cycle watchdog included. A build error or a
 wall-clock time-out is no kill. A row whose mutation leaves the optimized
 Yosys netlist of its module unchanged is equivalent, and a waived row carries

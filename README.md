@@ -164,6 +164,16 @@ their earlier, longer tests. Its stages are given in the table below. The
 coverage figure is the total less the other stages, because the stage line of
 that run also counted the stages beside it.
 
+A second run, of the tree with the cable diagnostics, on a clean clone
+with an empty HOME limited to six cores of a loaded machine (`taskset -c
+2-7`, with a layout run and another CI run beside it), took 44 min 44 s
+and 189.2 CPU minutes, over the 30-minute and the CPU limits. Lint,
+elaboration, the proofs and the suite with coverage passed, and the mutant
+table failed on one survivor, `diag-004`, which was then moved to
+`diag_abort_mode` and killed there in a run of that row alone. Its stages
+are given in the second table below. A two-core run of this tree has not
+been made.
+
 | Stage | Make target | Figure |
 |-------|-------------|--------|
 | Lint and elaboration, both builds | `make lint elab` | 7.0 CPU min, passed |
@@ -172,6 +182,17 @@ that run also counted the stages beside it.
 | Top-level tests on the coverage harnesses, 196 tests | `make coverage` | 59.0 CPU min, 193 passed, 3 known failures |
 | Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.4 % of branches, every cover point hit |
 | Mutant table, 41 rows | `make mutants` | 64.4 CPU min, 38 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 82.5 % |
+
+The table below gives the stages of the run with the cable diagnostics.
+
+| Stage | Make target | Figure |
+|-------|-------------|--------|
+| Lint and elaboration, both builds | `make lint elab` | 7.6 CPU min, passed |
+| Proofs and their testbenches | `make formal` | 5.5 CPU min, 6 of 6 passed |
+| Harness builds, unit benches and suite on coverage builds | `make coverage` | 102.7 CPU min |
+| Top-level tests on the coverage harnesses, 236 tests | `make coverage` | 66.7 CPU min, 233 passed, 3 known failures |
+| Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, every cover point hit |
+| Mutant table, 45 rows | `make mutants` | 73.3 CPU min, 41 killed, 2 equivalent, 1 waived (`ffe-003`), 1 survived (`diag-004`, since moved to `diag_abort_mode`), compiler cache hit rate 84.2 % |
 
 ## Measured results
 
