@@ -172,7 +172,9 @@ elaboration, the proofs and the suite with coverage passed, and the mutant
 table failed on one survivor, `diag-004`, which was then moved to
 `diag_abort_mode` and killed there in a run of that row alone. Its stages
 are given in the second table below. A two-core run of this tree has not
-been made.
+been made. A second two-core run of the earlier tree, with the mutant
+changes of that table but not the cable diagnostics, passed in 89 min 28 s
+and 172.8 CPU minutes.
 
 | Stage | Make target | Figure |
 |-------|-------------|--------|
