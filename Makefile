@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test coverage mutants formal study-train study-canc guard-gain synth syn-thp pnr gl-top clean
+.PHONY: all lint elab test coverage mutants formal study-train study-canc guard-gain tim-loop synth syn-thp pnr gl-top clean
 
 all: lint elab test
 
@@ -92,6 +92,12 @@ study-train:
 
 study-canc:
 	python3 dv/py/train_study.py --push $(STUDY_FLAGS)
+
+# timing loop of the NumPy model: sampler, then the loop alone in DATA
+TIM_LOOP_FLAGS ?=
+
+tim-loop:
+	python3 dv/py/tim_loop.py --check $(TIM_LOOP_FLAGS)
 
 # guard gain measure of the bit-exact model against the FFE taps
 GUARD_FLAGS ?=

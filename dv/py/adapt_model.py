@@ -15,6 +15,7 @@ from numpy.lib.stride_tricks import sliding_window_view
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import common as cm
 import ref_model
+import tim_loop
 
 # ============================================================================
 # Constants
@@ -129,6 +130,7 @@ class Options:
     reference:        int = -1               # TRAIN decisions from the partner symbol this many symbols back
     snr_window:       int = SNR_WINDOW        # symbols per pair at the end of DATA for the SNR
     error_skip:       int = 2000             # DATA vectors before the symbol errors are counted
+    timing:           object = None          # tim_loop.LoopConfig: loop closed, sampling at its phase
 
 
 @dataclass
@@ -155,6 +157,8 @@ class Result:
     guard_gain:   np.ndarray = None          # gain measure of every pair at the last guard judgment
     guard_ffe:    np.ndarray = None          # FFE taps at that judgment
     data_power:   np.ndarray = None
+    loop_phase:   np.ndarray = None          # phase codes of the last vector with the loop closed
+    loop_start:   int = -1                   # first vector whose loop update ran
 
 
 # ============================================================================
@@ -305,6 +309,9 @@ def simulate(case, rate, settings, plan, opts):
         return np.clip(np.floor(far[:, lo:hi] + near[:, lo:hi] + white[:, lo:hi] + 0.5), ADC_MIN, ADC_MAX)
 
     samples = adc(0, count)
+    closed = None
+    if opts.timing is not None:
+        closed = tim_loop.ClosedLoop(opts.timing, case, own, partner, white, modes, lanes, period, opts.phase)
 
     # regressor windows, own codes padded for history and look-ahead
     pad_e = np.concatenate([np.zeros((cm.PAIRS, echo_taps)), own.astype(float),
@@ -367,7 +374,7 @@ def simulate(case, rate, settings, plan, opts):
     def post(landing, target, delta):
         pending.append((landing, target, delta))
 
-    block_vectors = 8
+    block_vectors = 8 if closed is None else min(8, closed.delay)
     w = 0
     while w < vectors:
         keep = []
@@ -407,6 +414,12 @@ def simulate(case, rate, settings, plan, opts):
             for p in range(cm.PAIRS):
                 far[p] = channel_out(partner[p], case.cable[p], case, opts.phase[p])
             samples[:, data_start:] = adc(data_start, count)
+            if closed is not None:
+                closed.sampler.set_partner(partner)
+
+        # sampling at the loop phase
+        if closed is not None:
+            samples[:, lo:hi] = closed.adc(w, hi_w)
 
         # canceller output
         reg_e = regress(win_e, echo_taps, lo, hi)
@@ -455,6 +468,8 @@ def simulate(case, rate, settings, plan, opts):
             sign[:, lo + DFE_TAPS:hi + DFE_TAPS] = np.sign(d)
         e = q - 128.0 * d
         soft[:, lo:hi] = q
+        if closed is not None:
+            closed.step(sched, settings, w, hi_w, *tim_loop.detector_inputs(mode, q, d, y))
         err[:, lo:hi] = e
 
         # MSE estimate over TRAIN and DATA
@@ -622,6 +637,14 @@ def simulate(case, rate, settings, plan, opts):
     reg_e = regress(win_e, echo_taps, lo, count)
     reg_n = regress(win_n, next_taps, lo, count)[aggressor]
     replica = (np.einsum("plk,pk->pl", reg_e, w_echo) + np.einsum("pjlk,pjk->pl", reg_n, w_next)) / 2.0**24
+    if closed is not None:
+        codes = closed.symbol_codes(lo, count)
+        near = np.zeros_like(near)
+        echo_adc = np.zeros_like(echo_adc)
+        near[:, lo:count] = closed.sampler.near_signal(lo, count, codes)
+        echo_adc[:, lo:count] = closed.sampler.echo(lo, count, codes)
+        result.loop_phase = closed.final_codes()
+        result.loop_start = closed.released
     residual = near[:, lo:count] - replica
     result.residual = 10.0 * np.log10(np.mean(echo_adc[:, lo:count] ** 2, axis=1)
                                       / np.mean(residual ** 2, axis=1))
