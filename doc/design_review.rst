@@ -143,7 +143,7 @@ against the design as built.
      - moderate
      - In DATA an adaptive FFE follows a slow phase drift, so the detector loses its restoring force and the phase wanders.
      - In DATA the FFE taps beside the cursor keep their difference from the end of training. Both models follow the same rule.
-     - Built and compared bit for bit in every DATA phase of the adaptive tests. ``adapt_wander`` (``make test-long``): residual 1.8 to 1.9 codes rms against a 17 codes rms wander, FFE centroid unmoved
+     - Built and compared bit for bit in every DATA phase of the adaptive tests. ``adapt_wander`` (``make test-long``): residual 1.99 to 2.03 codes rms against a 17 codes rms wander, FFE centroid unmoved
    * - S5
      - serious
      - The look-ahead set takes about 100 clocks to compute, but the first DATA symbols are due at once.

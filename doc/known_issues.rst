@@ -64,16 +64,6 @@ list is the authority, and this section groups its entries.
 
    * - Tests
      - Reason
-   * - ``adapt_timing``, ``adapt_wander``
-     - With the timing loop held in TDFE and during the anneal (Interface
-       Specification, section 13.2) and the loop shifts given there, pair 0
-       of the 30 m 10G channel settles 0.59 dB below the NumPy reference at
-       its settled phase (48.39 against 48.98 dB). The design and the
-       bit-exact model agree. The NumPy reference runs at fixed phases and
-       does not model the loop. ``adapt_wander`` (``make test-long``) failed
-       in the bit-exact model with the loop released from the TDFE entry
-       (the phase word of pair 3 moved 131 codes against a bound of 128) and
-       has not been run again with the present hold.
    * - ``adapt_55m_10g`` (``make test-long``)
      - Each of the five data seeds has pair 1 0.50 to 0.54 dB above the
        NumPy mean of its own five seeds (43.77 to 43.81 against 43.27 dB).

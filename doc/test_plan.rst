@@ -71,6 +71,16 @@ than four standard deviations and one unit from ``g[d]``. With ``--numpy``
 the script checks the NumPy model's own measure at its guard judgment the
 same way.
 
+The NumPy adaptive model can close the timing loop of the Interface
+Specification, section 6 (``dv/py/tim_loop.py``). Each vector is then sampled
+at the loop phase left by the last update at least 28 clocks before its ADC
+strobe (28 vectors at 10G), with the channel generator's linear interpolation
+between the response grid points. ``make
+tim-loop`` checks that sampler against the fixed-phase taps of the channel
+generator at eight codes (largest difference at most ``1e-6`` ADC LSB), and
+runs the loop alone in the DATA scenarios of ``tim_converge``,
+``tim_converge_slave`` and ``tim_wander`` against the limits of those tests.
+
 Gate-level runs sit outside CI. ``make gl-reset-<unit>`` starts a unit
 netlist from X in Icarus and checks its control outputs out of reset.
 ``make gl-top`` builds the full-build harness with the routed or synthesized
@@ -245,9 +255,12 @@ own tests.
        DFE only: the feedback across the two lanes of a vector locks with no
        decision errors in the last quarter, and the export follows.
    * - ``adapt_timing``
-     - The timing loop enabled from QUIET and released by the schedule at the
-       TDFE entry of a preset start, the SNR at the settled phase against the
-       NumPy model's SNR-against-phase table.
+     - The timing loop enabled from QUIET in master mode at ``KP_SHIFT`` 2,
+       ``KI_SHIFT`` 8 and ``KO_SHIFT`` 2, and held by the schedule until the
+       anneal of a preset start ends. The slicer SNR is held within 0.5 dB of
+       the NumPy model run with the same detector and loop, which samples
+       echo, NEXT and the far end at its own loop phase. The settled phase of
+       both and the fixed-phase SNR at the design's phase are figures.
    * - ``sched_phases``, ``reset_mid_schedule``
      - Schedule phases and timers over ``SUPER_STATUS``, holds and
        initialization, and a reset in mid-schedule with an access in the

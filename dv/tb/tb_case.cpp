@@ -170,6 +170,10 @@ bool AdaptRef::load(const std::string& file, std::string& error) {
       r.ap = build == "ap";
       r.noisy = noise == "noisy";
       cases.push_back(r);
+    } else if (key == "tim_step") {
+      std::string word;
+      in >> word;
+      tim_step = static_cast<uint32_t>(std::strtoul(word.c_str(), nullptr, 0));
     } else if (key == "phase") {
       std::pair<int, std::array<double, kPairs>> row;
       in >> row.first;

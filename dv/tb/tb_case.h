@@ -73,6 +73,7 @@ struct AdaptRef {
   AdaptSettings settings;
   std::vector<AdaptCaseRef> cases;
   std::vector<std::pair<int, std::array<double, kPairs>>> phase_table;  // 30 m 10G clean, by phase code
+  uint32_t tim_step = 0;                       // TIM_STEP of a closed-loop reference, 0 for none
 
   bool load(const std::string& file, std::string& error);
   const AdaptCaseRef& find(Bench& b, int length, const std::string& rate, bool ap, bool noisy) const;

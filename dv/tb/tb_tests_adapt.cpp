@@ -1236,41 +1236,41 @@ TB_TEST(adapt_wander) {
 // ============================================================================
 
 // The loop is enabled before QUIET, and with the preset start the schedule
-// releases it at the TDFE entry. TIM_STEP is programmed to the loop shifts
-// that the Interface Specification gives for training with presets. The
-// slicer SNR is held against the NumPy model run at the phase the loop
-// settles on, interpolated in its table.
+// holds it until the anneal ends. The NumPy reference runs the same detector
+// and loop at the same TIM_STEP and samples at its own loop phase, so the
+// slicer SNR is held against it directly. The SNR of the fixed-phase table at
+// the design's settled phase is reported beside it.
+static constexpr const char* kAdaptRefLoop = "adapt_ref_loop.txt";
+
 TB_TEST(adapt_timing) {
-  const AdaptRef ref = load_adapt_ref(b);
+  const AdaptRef ref = load_adapt_ref(b, kAdaptRefLoop);
+  b.check(ref.tim_step == kTimStepAdapt, std::string(kAdaptRefLoop) + " was made at another TIM_STEP");
+  const AdaptRef fixed = load_adapt_ref(b);
   CaseFile c;
   const AdaptCaseRef& entry = link_case(b, ref, 30, k10G, c);
+  b.check(entry.extra.size() >= 4 + kPairs, std::string(kAdaptRefLoop) + " lacks the loop phases");
   b.in.master = true;
   AdaptRun run = reference_run(entry);
   run.ctrl = reg::kCtrlTim;
   run.tim_step = kTimStepAdapt;
   const AdaptOutcome o = link_up(b, c, load_preset(b, 30, k10G), run);
 
-  // SNR against the table, at its nearest end for a phase outside it
-  const auto& table = ref.phase_table;
+  const auto& table = fixed.phase_table;
   b.check(table.size() >= 2, "adaptive reference has no phase table");
-  std::array<int64_t, kPairs> phase{};
-  std::array<double, kPairs> target{};
   for (int p = 0; p < kPairs; ++p) {
-    phase[p] = b.slot_phase(p, b.adc_vectors - 64);
-    b.figure("phase_pair" + std::to_string(p), static_cast<double>(phase[p]), "codes");
-    const int64_t at = std::clamp<int64_t>(phase[p], table.front().first, table.back().first);
+    const std::string tag = "pair" + std::to_string(p);
+    const int64_t phase = b.slot_phase(p, b.adc_vectors - 64);
+    b.figure("phase_" + tag, static_cast<double>(phase), "codes");
+    b.figure("phase_ref_" + tag, entry.extra[4 + p], "codes");
+    const int64_t at = std::clamp<int64_t>(phase, table.front().first, table.back().first);
     for (size_t i = 0; i + 1 < table.size(); ++i) {
       if (at < table[i].first || at > table[i + 1].first) continue;
       const double f = static_cast<double>(at - table[i].first) / (table[i + 1].first - table[i].first);
-      target[p] = table[i].second[p] + f * (table[i + 1].second[p] - table[i].second[p]);
+      b.figure("snr_fixed_phase_" + tag, table[i].second[p] + f * (table[i + 1].second[p] - table[i].second[p]), "dB");
       break;
     }
   }
-  report_snr(b, o.steady, target, false);
-  for (int p = 0; p < kPairs; ++p)
-    b.check(phase[p] >= table.front().first && phase[p] <= table.back().first,
-            "pair " + std::to_string(p) + " settled at phase " + std::to_string(phase[p]) + ", outside the reference table");
-  check_snr(b, o.steady, target);
+  report_snr(b, o.steady, entry.snr, true);
 }
 
 }  // namespace tb

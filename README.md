@@ -204,7 +204,9 @@ the range over the four pairs. For the fixed-coefficient tests the reference
 is the double-precision NumPy model of the same data path
 (`dv/py/ref_model.py`); for the adaptive tests it is the NumPy model of the
 same adaptive algorithm (`dv/py/adapt_model.py`), run from the same presets
-through the same schedule on the same channel. Every adaptive test writes
+through the same schedule on the same channel. Where the test runs the timing
+loop, that model runs the same loop and samples at its own loop phase
+(`dv/py/tim_loop.py`). Every adaptive test writes
 only the adaptation enables and the presets of its channel's length class
 (`dv/tests/cases/presets.txt`) and leaves every other register at its reset
 value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
@@ -224,16 +226,17 @@ value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
 | Same, with impulse bursts during training (`adapt_impulse`) | 57.3 to 59.3 dB, SNR gap -0.22 dB or better | at least 45 dB | `make test` |
 | Wrong lock (one-symbol-late preset, 55 m 10G) rejected by the export guard (`adapt_guard_late`) | no export, 3 restarts, then the full-retrain request; FFE main tap 7, `b1` 0.95 to 0.97; `GUARD_STATUS` 0x000300F0 (MAIN on every pair, 3 restarts) | never exported | `make test` |
 | Training limit restarts and stop (`adapt_train_limit`, full and ap) | 3 restarts at exactly `T_SETTLE + 256 * TRAIN_LIMIT` strobes apart, then the full-retrain request | as the Interface Specification, section 13.5 | `make test` |
-| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.13 to 48.39 dB, gap -0.80 to -0.55 dB at the settled phase | within 0.5 dB | `make test` (known failure) |
+| Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.13 to 48.39 dB, gap -0.34 to +0.10 dB to the NumPy model with the same loop, settled at phase code 1 on every pair (NumPy 1 to 2) | within 0.5 dB | `make test` |
 | Canceller tracking time constant in DATA at the reset `CANC_D` 13 (`canc_track_rate_10g`, `canc_track_rate_5g_ap`) | 596,000 to 653,000 symbols at 10G, 834,000 to 911,000 at 5G ap | within 25 % of the Interface Specification, section 12.4 | `make test` |
 | Canceller return after a 1 dB echo step and a slow echo drift in DATA, every rate of both builds (`canc_track_step_*`, `canc_track_drift_*`) | residual back to at least 45 dB below the echo after 541,000 to 672,000 symbols for the step and 319,000 to 455,000 after the drift, at `CANC_D` 10 | at least 45 dB, SNR within 0.5 dB | `make test-long` |
 | Slave training within the residual frequency error budget, 10G and 2.5G (`train_slave_budget_*`, `train_slave_drift_*`) | export, no symbol errors; largest phase error in TRAIN 11.0 codes at 10G | as the Interface Specification, section 13.2 | `make test` |
 | Slave training with a lasting 20 ppm (`train_slave_freq_*`) | no export | beyond the budget | `make test` (known failure) |
 | Canceller drift on a channel whose FFE response is negative relative to its cursor, one million DATA vectors (`adapt_drift`) | residual rose from 49.1 to 51.5 dB to 53.3 to 57.5 dB, SNR held (measured before the training redesign) | residual not 1 dB lower, SNR not 0.5 dB lower | `make test-long` |
-| Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.8 to 1.9 codes rms before the training redesign; with the presets the bit-exact model failed its 128-code bound (Known Issues) | at most 25 % of the wander | `make test-long` (known failure) |
+| Sampling phase under a 17 codes rms wander with the FFE adapting (`adapt_wander`) | 1.99 to 2.03 codes rms, phase word peak 29 codes against a bound of 128, FFE centroid moved less than 0.005 taps | at most 25 % of the wander | `make test-long` |
 | Precoder partner-side loss against a double-precision direct form, 100 m 10G sets, worst pair (`partner_loss`) | 0.046 dB full and ap | test limit 0.1 dB | `make test-thp` |
 | Timing loop end offset from the channel's sampling phase (`tim_converge`, `tim_converge_slave`) | at most 0.13 codes | at most 2 codes | `make test` |
-| Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % |
+| Wander tracking error (`tim_wander`), 17 codes rms of wander | 1.73 to 1.77 codes rms | at most 25 % | `make test` |
+| Same two scenarios on the timing loop of the NumPy model alone | end offset at most 0.08 codes, wander tracking error 1.76 to 1.79 codes rms, no symbol errors | as the two rows above | `make tim-loop` |
 | MSE 10,000 symbols after a full-scale 2,000-symbol burst on one pair, no retrain request (`burst_recovery`, `burst_recovery_valid`, full and ap) | -0.08 to +0.14 dB from its value before the burst | within 0.5 dB | `make test` |
 | Detection of a corrupted FFE tap (`ffe_divergence`) | 586 symbols full, 288 ap | within 4,096 symbols | `make test` |
 | MSE 20,000 symbols after the same fault, rolled back (`ffe_divergence`) | +0.14 dB full, 0.00 dB ap | within 0.5 dB | `make test` |
