@@ -236,6 +236,19 @@ weaknesses found by probes and by reasoning.
        ``adapt_impulse``, ``TRAIN_LIMIT`` 40 in ``adapt_train_limit``, and
        the step shifts and timers of the three-tap channels of
        ``adapt_dfe_boundary`` and ``adapt_rate_change``.
+   * - Timing loop shifts and reference of ``adapt_timing``
+     - ``adapt_timing`` and ``adapt_wander`` train at ``KO_SHIFT`` 2, while
+       the Interface Specification, section 13.2, gives ``KO_SHIFT`` 14 for
+       training. In the NumPy model with the loop closed, the 30 m 10G case
+       on data seed 1 ends at 48.24 to 48.47 dB with ``KO_SHIFT`` 2 and at
+       48.64 to 49.04 dB with 14, and its echo and NEXT residual is 1.9 to
+       3.9 dB worse at 2. The design has not run ``adapt_timing`` at
+       ``KO_SHIFT`` 14. The closed-loop reference is one data seed, and over
+       seeds 1 to 5 the NumPy model spans 0.39 dB on pair 0 (48.29 to
+       48.67 dB) and at most 0.20 dB on the other pairs, against a test
+       tolerance of 0.5 dB. These figures were measured by ``make tim-loop``
+       with ``TIM_LOOP_FLAGS`` set to ``--spread 1 2 3 4 5`` and to
+       ``--spread 1 --ko 14``.
    * - Mutants of the checkpoint and the recovery supervisor
      - The ``dk_ckpt`` rows and the ``dk_recov`` rows (``super-004`` to
        ``super-007``) run against the unit testbenches, which are faster than

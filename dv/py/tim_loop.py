@@ -342,13 +342,15 @@ def check_alone(case_dir, long_run=False):
 
     vectors = 120000 if long_run else 24000
     skew = (80, 100, 60, 90)
-    used, errors = track_data(case, config, vectors, skew, freq_error=-0.01, freq_limit=12.0)
-    last = vectors - 40
-    tail = slice(last - last // 8, last)
-    for p in range(cm.PAIRS):
-        results[f"tim_converge end_offset_pair{p}"] = float(np.mean(np.abs(used[p, tail])))
-        results[f"tim_converge end_spread_pair{p}"] = float(np.ptp(used[p, tail]))
-        results[f"tim_converge symbol_errors_pair{p}"] = int(errors[p])
+    for test, master in (("tim_converge", True), ("tim_converge_slave", False)):
+        used, errors = track_data(case, LoopConfig(kp=0, ki=8, ko=2, master=master), vectors, skew,
+                                  freq_error=-0.01, freq_limit=12.0)
+        last = vectors - 40
+        tail = slice(last - last // 8, last)
+        for p in range(cm.PAIRS):
+            results[f"{test} end_offset_pair{p}"] = float(np.mean(np.abs(used[p, tail])))
+            results[f"{test} end_spread_pair{p}"] = float(np.ptp(used[p, tail]))
+            results[f"{test} symbol_errors_pair{p}"] = int(errors[p])
 
     vectors = 100000 if long_run else 24000
     used, errors = track_data(case, config, vectors, (0, 0, 0, 0), wander=24.0, wander_period=16000.0,
@@ -368,13 +370,14 @@ def alone_failures(results):
     """The limits of the design's timing tests, applied to the loop alone."""
     failures = []
     for p in range(cm.PAIRS):
-        if results[f"tim_converge end_offset_pair{p}"] > 2.0:
-            failures.append(f"tim_converge pair {p} did not converge to the channel's sampling phase")
-        if results[f"tim_converge end_spread_pair{p}"] > 4.0:
-            failures.append(f"tim_converge pair {p} still moving at the end of the run")
+        for test in ("tim_converge", "tim_converge_slave"):
+            if results[f"{test} end_offset_pair{p}"] > 2.0:
+                failures.append(f"{test} pair {p} did not converge to the channel's sampling phase")
+            if results[f"{test} end_spread_pair{p}"] > 4.0:
+                failures.append(f"{test} pair {p} still moving at the end of the run")
         if results[f"tim_wander residual_rms_pair{p}"] > 0.25 * results[f"tim_wander wander_rms_pair{p}"]:
             failures.append(f"tim_wander pair {p} does not track the wander")
-        for test in ("tim_converge", "tim_wander"):
+        for test in ("tim_converge", "tim_converge_slave", "tim_wander"):
             if results[f"{test} symbol_errors_pair{p}"]:
                 failures.append(f"{test} pair {p} has symbol errors")
     return failures
@@ -405,7 +408,8 @@ LOOP_CASE = (30, "10g", False)
 LOOP_CONFIG = LoopConfig(kp=2, ki=8, ko=2, master=True)
 
 
-def write_loop_reference(path, case_dir, seed=1):
+def loop_run(case_dir, seed, config):
+    """The reference case through the adaptive model with the loop closed."""
     import adapt_model as am
     import preset_gen
     length, rate, ap = LOOP_CASE
@@ -418,7 +422,14 @@ def write_loop_reference(path, case_dir, seed=1):
     res = am.simulate(case, rate, am.RESET_SETTINGS, plan,
                       am.Options(ap_build=ap, seed=seed, preset=(ffe, dfe), ffe_pc=bool(pc),
                                  error_skip=plan.data - window, snr_window=window * lanes,
-                                 timing=LOOP_CONFIG))
+                                 timing=config))
+    return res, plan, window
+
+
+def write_loop_reference(path, case_dir, seed=1):
+    import adapt_model as am
+    length, rate, ap = LOOP_CASE
+    res, plan, window = loop_run(case_dir, seed, LOOP_CONFIG)
     lines = [LOOP_HEADER,
              "# As adapt_ref.txt for the 30 m 10G full noise-free case, with CTRL.TIM_EN set",
              "# and master_i high, so the timing loop runs from the end of the anneal at the",
@@ -447,6 +458,8 @@ def main():
     parser.add_argument("--check", action="store_true", help="sampler against symbol_taps, then the loop alone")
     parser.add_argument("--long", action="store_true", help="the loop alone at the lengths of make test-long")
     parser.add_argument("--generate", help="write the closed-loop adaptive reference here")
+    parser.add_argument("--spread", type=int, nargs="+", help="reference case on these data seeds")
+    parser.add_argument("--ko", type=int, help="KO_SHIFT of --spread in place of the reference's")
     args = parser.parse_args()
     case_dir = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
     start = time.time()
@@ -467,6 +480,20 @@ def main():
     if args.generate:
         for line in write_loop_reference(args.generate, case_dir):
             print(line)
+    if args.spread:
+        ko = LOOP_CONFIG.ko if args.ko is None else args.ko
+        config = LoopConfig(LOOP_CONFIG.kp, LOOP_CONFIG.ki, ko, LOOP_CONFIG.master)
+        snr = []
+        for seed in args.spread:
+            res, _, _ = loop_run(case_dir, seed, config)
+            snr.append(res.snr)
+            print(f"seed {seed} TIM_STEP 0x{config.word():08X} snr " + " ".join(f"{v:.2f}" for v in res.snr)
+                  + " residual " + " ".join(f"{v:.1f}" for v in res.residual)
+                  + " phase " + " ".join(str(int(v)) for v in res.loop_phase)
+                  + f" errors {int(res.symbol_errors.sum())}", flush=True)
+        snr = np.array(snr)
+        print("mean " + " ".join(f"{v:.2f}" for v in snr.mean(axis=0))
+              + " spread " + " ".join(f"{v:.2f}" for v in np.ptp(snr, axis=0)))
     print(f"{time.time() - start:.1f} s")
     return 0
 
