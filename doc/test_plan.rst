@@ -75,10 +75,11 @@ The NumPy adaptive model can close the timing loop of the Interface
 Specification, section 6 (``dv/py/tim_loop.py``). Each vector is then sampled
 at the loop phase left by the last update at least 28 clocks before its ADC
 strobe (28 vectors at 10G), with the channel generator's linear interpolation
-between the response grid points. ``make
-tim-loop`` checks that sampler against the fixed-phase taps of the channel
-generator at eight codes (largest difference at most ``1e-6`` ADC LSB), and
-runs the loop alone in the DATA scenarios of ``tim_converge``,
+between the response grid points. The closed-loop reference of
+``adapt_timing`` (``dv/tests/cases/adapt_ref_loop.txt``) is made this way.
+Outside CI, ``make tim-loop`` checks the sampler against the fixed-phase taps
+of the channel generator at eight codes (largest difference at most ``1e-6``
+ADC LSB) and runs the loop alone in the DATA scenarios of ``tim_converge``,
 ``tim_converge_slave`` and ``tim_wander`` against the limits of those tests.
 
 Gate-level runs sit outside CI. ``make gl-reset-<unit>`` starts a unit
