@@ -953,7 +953,8 @@ of it, so a read in a later cycle includes it:
   raised in cycle ``c``: cycle ``c + 1``, when ``dk_ckpt`` reports them
   (section 14.8),
 * the recovery events of section 15.5: the cycle after their cause,
-* ``diag_done`` and ``diag_error``: the cycles of sections 16.4 and 16.6.
+* ``diag_done`` and ``diag_error``: the cycles of sections 16.4 and 16.6,
+  also when it is a flush cycle.
 
 ``MSE``, ``SNR_MARGIN``, ``PHASE``, ``MSE_REF``, ``GUARD_GAIN_MEAS``,
 ``GUARD_STATUS``, ``CKPT_STATUS``, ``REC_STATUS``, ``DIAG_STATUS`` and the
@@ -2493,6 +2494,16 @@ unanswered. Section 14.1 gives the cycles from the acceptance to the request
 cycle on the bus and to the answer. The word is sampled as section 8.1 states.
 Answers return in order.
 
+With the cycles of section 14.1 the limit of 8 is never reached, so it
+changes no cycle of a scan. A read granted in ``g`` is answered in ``g + 4``,
+so at the end of a cycle at most four granted reads are unanswered, and only
+when a read was granted in that cycle. The buffer holds at most two reads,
+and it ends a cycle with two only when no read was granted in it. At the end
+of any cycle at most five accepted reads are therefore unanswered (four
+granted and one buffered on a free bus, or three granted and two buffered in
+the first cycle in which a higher requester holds the bus). A flush or a
+reset leaves none.
+
 The cycles of pair ``p`` are the following, with ``g`` the cycle in which the
 answer to its ``GA`` read reaches ``dk_diag``, ``w`` that of its last window
 tap and ``l`` that of its last scanned tap:
@@ -2549,6 +2560,16 @@ A start taken in an abort cycle (``u = c``) issues no read: every selected
 pair is written aborted at the end of ``u``, and ``diag_done`` is reported in
 ``u + 1``. A start in the cycle of a ``rb_start`` is such a case.
 
+The ``diag_done`` and ``diag_error`` events are reported in the cycles given
+in this section and in section 16.4 also when that cycle is a flush cycle, and
+they are counted and set ``DIAG_DONE`` there. They are exempt from the rule of
+section 2.2 that no event is reported in a flush cycle, because a flush does
+not undo the scan or the refused start that they report. A scan whose last
+result cycle ``e`` is followed by a flush cycle ``e + 1`` therefore reports
+``diag_done`` in the flush cycle. A start in that flush cycle is taken,
+because ``BUSY`` is clear, and is aborted there, so ``diag_done`` is
+reported once more in ``e + 2``.
+
 A start in a cycle in which ``BUSY`` is set is ignored and reported as the
 ``diag_error`` event in the next cycle, which increments ``DIAG_ERR_CNT``.
 This holds also when that cycle is an abort cycle or a result cycle, and the
@@ -2571,6 +2592,8 @@ The table below gives the outcome of the events that can meet in one cycle.
    Start and abort cause, ``BUSY`` set                     Start counted as an error, running scan aborted
    Start and the last result cycle                         Start counted as an error, scan finishes normally
    Abort cause and a result cycle other than the last      That pair's result kept, later pairs aborted
+   Abort cause and the last result cycle                   Scan finishes normally, ``diag_done`` in the next cycle
+   ``diag_done`` or ``diag_error`` and a flush cycle       Event reported and counted
    Scan read sampling a word that a bus write updates      Value before the write (section 8.1)
    Scan read sampling a word that a rollback writes        Value before the write (section 8.1)
    Scan read sampling a word that adaptation updates       Value before the update (section 8.1)

@@ -491,6 +491,20 @@ own tests.
        A refused rate code in mid-scan aborts nothing. A scan at 2.5G then
        uses the 2.5G settings, and a start whose start cycle is the flush
        cycle of the change back aborts its pairs at once.
+   * - ``diag_flush_end``
+     - Flushes from a rate change at one strobe per clock, placed on the
+       cycles around the end of a one-pair scan. A flush in the last result
+       cycle lets the pair finish with ``ABORTED`` clear, and one in the
+       result cycle of pair 2 of a two-pair scan keeps its result and aborts
+       pair 3. A flush in the cycle after the last result cycle carries
+       ``diag_done``, which sets ``DIAG_DONE``, and a clear of ``DIAG_DONE``
+       whose access cycle is the next cycle leaves it clear. A start in that
+       flush cycle is taken and aborted at once, and its own ``diag_done``
+       keeps ``DIAG_DONE`` set against the same clear. A start while busy in
+       the cycle before a flush, whose ``diag_error`` falls in the flush
+       cycle, and one in the flush cycle itself each count one
+       ``DIAG_ERR_CNT`` and abort the scan. ``irq_o`` rises in the cycle of
+       section 16.6 in every case.
    * - ``diag_abort_mode``
      - The same abort by a change to QUIET. A scan in the unchanged mode ends
        normally, and a one-pair scan ends in the result cycle that sections

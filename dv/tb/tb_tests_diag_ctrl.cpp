@@ -424,6 +424,110 @@ TB_TEST(diag_abort_rate) { abort_rate(b); }
 TB_TEST(diag_abort_rate_ap) { abort_rate(b); }
 
 // ============================================================================
+// Flush at the end of a scan
+// ============================================================================
+
+// Every flush here comes from a change away from the one-strobe-per-clock
+// rate, so a rate set in cycle x flushes in x + 1. A one-pair scan of pair 3
+// started in u has its result cycle e = u + L. diag_done and diag_error are
+// reported in a flush cycle too, which a clear of DIAG_DONE with its access
+// cycle in e + 2 shows: the clear wins unless an event falls in e + 2.
+static void flush_end(Bench& b) {
+  const int fast = single_clock_rate();
+  const int slow = kApBuild ? k2G5 : k5G;
+  const reg::DiagSetting fast_set = reg::diag_reset(kApBuild ? 1 : 0);
+  bring_up(b, fast);
+  DiagWatch w(b);
+  w.enable();
+  const EchoSet taps = fault_taps(b);
+  load_taps(b, taps);
+  const uint64_t length = one_pair_cycles(fast_set, 8).result;
+  auto finished = [&](int p) { return expected_result(taps[p], kGaReset, fast_set, false); };
+  auto flush_in = [&](uint64_t cycle) {
+    w.at = [slow, cycle](Bench& x) {
+      if (x.cycle + 1 == cycle) x.set_rate(slow);
+    };
+  };
+  auto back_to_fast = [&](const std::string& what) {
+    w.at = nullptr;
+    b.check(b.rate() == slow, what + ": rate change not taken");
+    w.clear();
+    change_rate(b, fast);
+    w.clear();
+  };
+
+  // flush in the last result cycle: the scan finishes normally
+  uint64_t u = b.cycle + 2;
+  flush_in(u + length);
+  b.check(start_scan(b, 0x8) == u, "APB write timing");
+  expect_done_at(b, w, u + length + kEndToIrq, "flush in the last result cycle");
+  expect_status(b, 0, "flush in the last result cycle");
+  expect_result(b, 3, finished(3), "flush in the last result cycle");
+  back_to_fast("flush in the last result cycle");
+
+  // flush in the result cycle of pair 2: its result kept, pair 3 aborted
+  u = b.cycle + 2;
+  flush_in(u + length);
+  b.check(start_scan(b, 0xC) == u, "APB write timing");
+  expect_done_at(b, w, u + length + kEndToIrq, "flush in the result cycle of pair 2");
+  expect_status(b, reg::kDiagAborted, "flush in the result cycle of pair 2");
+  expect_result(b, 2, finished(2), "flush in the result cycle of pair 2");
+  expect_result(b, 3, kAborted, "flush in the result cycle of pair 2");
+  back_to_fast("flush in the result cycle of pair 2");
+
+  // flush in e + 1: diag_done falls in the flush cycle, and the clear in
+  // e + 2 takes DIAG_DONE away again
+  u = b.cycle + 2;
+  flush_in(u + length + 1);
+  b.check(start_scan(b, 0x8) == u, "APB write timing");
+  run_until(b, u + length + 1);
+  b.write(reg::kIrqStatus, reg::kIrqDiagDone);
+  expect_done_at(b, w, u + length + kEndToIrq, "diag_done in the flush cycle");
+  b.check(!(b.read(reg::kIrqStatus) & reg::kIrqDiagDone), "DIAG_DONE set after its clear in e + 2 with no event there");
+  expect_status(b, 0, "diag_done in the flush cycle");
+  expect_result(b, 3, finished(3), "diag_done in the flush cycle");
+  back_to_fast("diag_done in the flush cycle");
+
+  // start in the flush cycle e + 1 after the end: taken and aborted at once,
+  // and its diag_done in e + 2 outlasts the clear there
+  u = b.cycle + 2;
+  flush_in(u + length + 1);
+  b.check(start_scan(b, 0x8) == u, "APB write timing");
+  run_until(b, u + length - 1);
+  b.check(start_scan(b, 0x6, true) == u + length + 1, "start cycle not the flush cycle after the end");
+  b.write(reg::kIrqStatus, reg::kIrqDiagDone);
+  expect_done_at(b, w, u + length + kEndToIrq, "start in the flush cycle after the end");
+  b.check((b.read(reg::kIrqStatus) & reg::kIrqDiagDone) != 0, "no diag_done in e + 2 for the start in the flush cycle");
+  expect_status(b, reg::kDiagAborted, "start in the flush cycle after the end");
+  expect_result(b, 3, finished(3), "start in the flush cycle after the end");
+  expect_result(b, 1, kAborted, "start in the flush cycle after the end");
+  expect_result(b, 2, kAborted, "start in the flush cycle after the end");
+  b.check(read_counter(b, reg::kDiagErrCnt) == 0, "DIAG_ERR_CNT counted a start in the flush cycle after the end");
+  back_to_fast("start in the flush cycle after the end");
+
+  // start while busy in f - 1, whose diag_error falls in the flush cycle f,
+  // and in f itself: counted once either way, and the scan aborted in f
+  for (int offset : {1, 0}) {
+    const std::string what = offset ? "diag_error in the flush cycle" : "start while busy in the flush cycle";
+    start_scan(b, 0xF);
+    wait_pair(b, 1, 2000, what);
+    const uint64_t busy_start = b.cycle + 2;
+    flush_in(busy_start + static_cast<uint64_t>(offset));
+    b.check(start_scan(b, 0x1) == busy_start, "APB write timing");
+    expect_done_at(b, w, busy_start + static_cast<uint64_t>(offset) + kEndToIrq, what);
+    expect_status(b, reg::kDiagAborted, what);
+    expect_result(b, 0, finished(0), what);
+    for (int p = 1; p < kPairs; ++p) expect_result(b, p, kAborted, what);
+    b.check(read_counter(b, reg::kDiagErrCnt) == 1, what + ": start while busy not counted once");
+    b.write(reg::kDiagErrCnt, 0);
+    back_to_fast(what);
+  }
+}
+
+TB_TEST(diag_flush_end) { flush_end(b); }
+TB_TEST(diag_flush_end_ap) { flush_end(b); }
+
+// ============================================================================
 // Abort by a mode change, start in its cycle, abort in a result cycle
 // ============================================================================
 

@@ -122,7 +122,8 @@ def test_list(long_run=False):
 
     # cable diagnostics, control
     for name in ("diag_abort_rate", "diag_abort_mode", "diag_abort_rollback", "diag_start_rollback", "diag_start_busy",
-                 "diag_apb_collision", "diag_snapshot_collision", "diag_reset_midscan", "diag_random"):
+                 "diag_apb_collision", "diag_snapshot_collision", "diag_reset_midscan", "diag_random",
+                 "diag_flush_end"):
         add(name, seed=41, timeout=600)
         add(name + "_ap", build="ap", seed=41, timeout=600)
 
