@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test coverage mutants formal study-train study-canc guard-gain synth syn-thp pnr gl-top clean
+.PHONY: all lint elab test coverage mutants formal study-train study-canc guard-gain diag-margin synth syn-thp pnr gl-top clean
 
 all: lint elab test
 
@@ -98,6 +98,10 @@ GUARD_FLAGS ?=
 
 guard-gain: $(abspath $(BUILD_DIR))/model/top_full/Vtb $(abspath $(BUILD_DIR))/model/top_ap/Vtb
 	python3 dv/py/guard_gain.py --build-dir $(abspath $(BUILD_DIR))/model $(GUARD_FLAGS)
+
+# diagnostic threshold margins per segment on the channel generator's echo
+diag-margin:
+	python3 dv/py/diag_margin.py
 
 # ============================================================================
 # Synthesis

@@ -440,20 +440,24 @@ weaknesses found by probes and by reasoning.
        on trained taps, so the noise of the trained taps is not in the
        margins. The thresholds are absolute values before the AGC, while the
        channel models scale the analog gain per case (0.90 to 1.34 at 10G,
-       0.80 to 1.16 at 5G, 0.72 to 0.96 at 2.5G). Sized with the terminated
-       channels at their own gain and the 1 m sections at the 30 m gain, the
-       mismatch thresholds of segments 0 to 4 clear the largest terminated
-       tap and fall below the smallest section peak by at least 1.19 times,
-       and the fault thresholds sit 2.0 to 2.6 times from both the sections
-       and the opens and shorts. In segments 5 to 7 of the full build the
-       mismatch thresholds stay near 0.07 of a full reflection, because lower
-       values let the taps moved by an open at the reach limit start an early
-       run (``diag_10g_a``, ``diag_5g_a`` and ``diag_2g5_a`` failed that way).
-       There a 1 m section clears them by only 1.06 to 1.11 times at 10G and
-       5G, and at 2.5G it stays below them (20 to 30 percent), so such
-       sections beyond about 80 m at 2.5G are not found. The echo of the
-       channel models ends at 300 ns, so beyond it the terminated channels
-       set no bound.
+       0.80 to 1.16 at 5G, 0.72 to 0.96 at 2.5G). Measured on the ideal taps
+       with 1 m sections placed every half tap on every pair, the smallest
+       section peak lies below the mismatch threshold in some segment of
+       every rate set except 2.5G of the ap build (down to 0.75 of it at 5G),
+       and 0.4 to 6.1 percent of the placements in those segments are missed
+       (section 4). In the near ones among them (segments 0 to 2) the largest
+       terminated tap leaves the threshold only 1.19 to 1.43 times above it,
+       so no threshold can raise both margins there, and the thresholds were
+       left unchanged. The fault thresholds keep at least 2.17 times from
+       the sections and 1.55 times from the opens and shorts. In segments 5
+       to 7 of the full build the mismatch thresholds stay near 0.07 of a
+       full reflection, because lower values let the taps moved by an open at
+       the reach limit start an early run (``diag_10g_a``, ``diag_5g_a`` and
+       ``diag_2g5_a`` failed that way), a bound that the ideal taps do not
+       show. There about 6 percent of the 1 m sections at 2.5G (segments 6
+       and 7, about 98 m to 126 m) and 2 percent at 5G (segment 6, about
+       49 m to 57 m) are missed. The echo of the channel models ends at
+       300 ns, so beyond it the terminated channels set no bound.
    * - Diagnostic fault just before the first scanned tap
      - A reflection whose peak falls a tap or two before the first scanned
        tap starts the run on its trailing lobe, which can have the opposite
@@ -477,10 +481,78 @@ weaknesses found by probes and by reasoning.
      - The limit of eight accepted and unanswered reads (Interface
        Specification, section 16.4) cannot be reached. With the two-entry
        buffer and the answer four cycles after the grant (section 14.1), at
-       most six reads are accepted and unanswered at the end of a cycle, so
-       no test can tell a design that ignores the limit from one that keeps
-       it.
-   * - Diagnostic case not tested
-     - A ``diag_done`` reported in a flush cycle, after a scan that ends in
-       the cycle before it, is counted by the model because section 9.5
-       lists no exception. No test runs the case.
+       most five reads are accepted and unanswered at the end of a cycle, as
+       section 16.4 now states. No test can therefore tell a design that
+       ignores the limit from one that keeps it, and the hold of the next
+       read at the limit in ``dk_diag`` is never exercised. Its bound
+       assertion is kept. The bound of five is shown by reasoning only and
+       is not checked by an assertion or a test.
+
+4 Diagnostic threshold margins
+==============================
+
+``make diag-margin`` (``dv/py/diag_margin.py``) measures the margins of the
+reset thresholds of section 16.3 of the Interface Specification on the ideal
+echo taps of the channel generator, with the origin at the hybrid peak of
+each pair. The terminated 30, 55 and 100 m channels are taken at their own
+gain. A 1 m section of 120 ohm and one of 80 ohm, an open and a short are
+placed on every pair of the 30 m channel at its gain, every half tap from
+the first scanned tap to three taps before the last tap, and each is
+counted in the segment of its peak. Trained taps, the sampling phases of a
+live link and other cables are not covered.
+
+The table below gives, per segment, the mismatch threshold over the largest
+scanned terminated tap (mismatch low), the smallest section peak over the
+mismatch threshold (mismatch high), the fault threshold over the largest
+section peak (fault low) and the smallest open or short peak over the fault
+threshold (fault high). A ratio below 1 is a miss on the ideal taps, and the
+last column counts the section placements whose peak is not above the
+mismatch threshold. ``none`` marks a segment with no terminated echo.
+
+.. table:: Threshold margins per segment (``make diag-margin``)
+
+   =====  =====  =======  ============  =============  =========  ==========  ===============
+   Build  Rate   Segment  Mismatch low  Mismatch high  Fault low  Fault high  Sections missed
+   =====  =====  =======  ============  =============  =========  ==========  ===============
+   full   10G    0        1.43          0.96           2.77       2.37        2 of 272
+   full   10G    1        1.24          0.85           2.58       1.95        2 of 512
+   full   10G    2        1.29          0.88           3.33       1.55        18 of 510
+   full   10G    3        1.27          1.02           3.05       1.87        0 of 506
+   full   10G    4        14.21         1.62           3.15       2.08        0 of 512
+   full   10G    5        1.95          1.02           3.04       2.03        0 of 512
+   full   10G    6        18.57         1.04           2.90       2.26        0 of 504
+   full   10G    7        267.67        1.05           3.13       2.31        0 of 336
+   full   5G     0        1.23          0.75           2.41       2.33        5 of 384
+   full   5G     1        1.19          0.82           2.98       1.66        30 of 512
+   full   5G     2        1.53          1.25           3.07       1.83        0 of 504
+   full   5G     3        9.33          1.60           3.03       1.99        0 of 512
+   full   5G     4        none          1.63           2.81       2.10        0 of 504
+   full   5G     5        none          1.01           2.86       2.15        0 of 512
+   full   5G     6        none          0.97           3.16       2.00        10 of 504
+   full   5G     7        none          1.06           3.20       2.17        0 of 336
+   full   2.5G   0        1.21          1.08           2.17       2.03        0 of 432
+   full   2.5G   1        1.54          1.23           2.83       1.73        0 of 504
+   full   2.5G   2        none          1.60           2.65       1.94        0 of 512
+   full   2.5G   3        none          1.75           2.62       2.14        0 of 504
+   full   2.5G   4        none          2.27           2.68       2.05        0 of 512
+   full   2.5G   5        none          1.04           2.81       2.06        0 of 504
+   full   2.5G   6        none          0.86           2.95       2.10        31 of 508
+   full   2.5G   7        none          0.95           2.96       2.20        20 of 332
+   ap     5G     0        1.38          0.88           2.52       2.46        2 of 128
+   ap     5G     1        1.23          0.75           2.39       2.35        3 of 256
+   ap     5G     2        1.27          0.77           3.17       1.93        3 of 256
+   ap     5G     3        1.45          1.09           3.27       1.75        0 of 256
+   ap     5G     4        11.08         1.23           3.33       1.76        0 of 248
+   ap     5G     5        1.53          1.25           3.30       1.97        0 of 256
+   ap     5G     6        11.38         1.60           3.34       2.18        0 of 256
+   ap     5G     7        190.50        1.63           3.44       2.36        0 of 80
+   ap     2.5G   0        1.29          1.09           2.31       2.44        0 of 168
+   ap     2.5G   1        1.24          1.10           2.39       2.16        0 of 264
+   ap     2.5G   2        1.64          1.36           3.14       1.77        0 of 253
+   ap     2.5G   3        14.33         1.33           3.15       1.88        0 of 251
+   ap     2.5G   4        none          1.54           3.03       2.16        0 of 256
+   ap     2.5G   5        none          1.60           2.98       2.19        0 of 256
+   ap     2.5G   6        none          1.58           2.74       2.26        0 of 256
+   ap     2.5G   7        none          1.65           2.75       2.59        0 of 74
+   =====  =====  =======  ============  =============  =========  ==========  ===============
+

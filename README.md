@@ -335,7 +335,7 @@ table below lists the results of `make test`.
 | Terminated 30, 55 and 100 m channels (`diag_normal_*`) | no reflection on every pair | no reflection | `make test` |
 | Same fault in QUIET and in DATA at different `GA` (`diag_live_10g`, `diag_live_5g_ap`) | same class, distances within tolerance | same class and distance | `make test` |
 | Pair sampled 2 symbols late and one 1.7 symbols early (`diag_2g5_b`) | distance within tolerance | within tolerance | `make test` |
-| Aborts by each cause, start while busy, collisions with APB reads, snapshot and rollback, reset in mid-scan (`diag_abort_*`, `diag_start_*`, `diag_*_collision`, `diag_reset_midscan`, `diag_random`, both builds) | pass, every output equal to the bit-exact model in every cycle; the rollback and the snapshot keep their cycles | as the Interface Specification, sections 14.1 and 16 | `make test` |
+| Aborts by each cause, start while busy, flushes around the end of a scan, collisions with APB reads, snapshot and rollback, reset in mid-scan (`diag_abort_*`, `diag_start_*`, `diag_flush_end`, `diag_*_collision`, `diag_reset_midscan`, `diag_random`, both builds) | pass, every output equal to the bit-exact model in every cycle; the rollback and the snapshot keep their cycles | as the Interface Specification, sections 14.1 and 16 | `make test` |
 
 ## Layout
 
