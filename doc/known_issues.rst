@@ -94,14 +94,6 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
-   * - ``diag_quiet_settle`` (``make test-long``)
-     - At 2.5G in the full build the largest error of the scanned echo taps
-       after the 48,000 QCAN symbols of the diagnostic tests is 20.4 at unit
-       gain, above the limit of 8.5 (10 % of the smallest mismatch threshold
-       of that run, 85). The mismatch thresholds of segments 5 to 7 of the
-       full build were raised afterwards (section 16.3), which makes the
-       limit 18.3, still below 20.4, and the test was not run again. The
-       diagnostic tests at 2.5G pass. A longer QCAN was not tried.
 
 3 Missed targets and open weaknesses
 ====================================

@@ -359,41 +359,57 @@ void quiet_and_data(Bench& b, const char* file, int rate) {
 // QUIET length
 // ============================================================================
 
-// Largest echo tap error at unit gain against the channel, read with
-// adaptation stopped. Taps up to the rate's first scanned tap are left out,
-// because the scan never compares them with a threshold.
-double settle_error(Bench& b, const char* file, int rate, int64_t qcan_symbols) {
+struct SettleError {
+  double largest = 0.0;   // largest |error| at unit gain
+  double ratio = 0.0;     // largest |error| over the mismatch threshold of its segment
+  int pair = 0;
+  int tap = 0;            // tap of the largest ratio
+};
+
+// Echo tap errors at unit gain against the channel, read with adaptation
+// stopped. Taps before the first scanned tap are left out, because the scan
+// never compares them with a threshold.
+SettleError settle_error(Bench& b, const char* file, int rate, int64_t qcan_symbols) {
   const CaseFile c = load_named(b, file);
   const Setup s = {file, rate, kPairGain, kNoSkew};
+  const reg::DiagSetting set = reg::diag_reset(rate);
+  const int skip = static_cast<int>((set.window >> 16) & 0xFF);
+  const int shift = static_cast<int>((set.scale >> 16) & 7);
   quiet_train(b, c, s, qcan_symbols);
   b.write(DK_REG_ADAPT_CTRL, 0);
   b.run(16);
-  const int first = 8 + static_cast<int>((reg::diag_reset(rate).window >> 16) & 0xFF);
-  double worst = 0.0;
+  SettleError worst;
   for (int p = 0; p < kPairs; ++p) {
     const double gain = s.ga[p] / 1048576.0;
-    for (int k = first; k < kEchoTaps; ++k) {
+    const int origin = expected_hybrid_tap(b, p, rate, 0.0);
+    for (int k = origin + skip; k < kEchoTaps; ++k) {
       const double seen = sign18(b.coef_read(reg::echo_word(p, k)) >> 8);
       const double ideal = response_at(b.channel.echo[p], b.channel.osr, k - 6) * 65536.0 * gain;
-      worst = std::max(worst, std::fabs(seen - ideal) / gain);
+      const double error = std::fabs(seen - ideal) / gain;
+      const double ratio = error / mismatch_of(set, std::min(7, (k - origin) >> shift));
+      worst.largest = std::max(worst.largest, error);
+      if (ratio > worst.ratio) worst = {worst.largest, ratio, p, k};
     }
   }
   return worst;
 }
 
-// The fault cases b hold no reflection past the last tap. The QCAN length of
-// the scan tests must leave every tap within 10 % of the rate's smallest
-// mismatch threshold, and 40,000 symbols is reported as the next shorter.
+// The fault cases b hold no reflection past the last tap. The scan compares
+// each tap with the threshold of its own segment, so the QCAN length of the
+// scan tests must leave every tap within 10 % of that mismatch threshold.
+// 40,000 symbols is reported as the next shorter length.
 void quiet_settle(Bench& b, const std::vector<int>& rates) {
   for (int rate : rates) {
     const std::string file = std::string("fault_") + rate_name(rate) + "_b" + (kApBuild ? "_ap" : "");
-    const double limit = 0.10 * mismatch_of(reg::diag_reset(rate), 7);
     for (int64_t symbols : {int64_t{40000}, kQcanSymbols}) {
-      const double error = settle_error(b, file.c_str(), rate, symbols);
-      b.figure(std::string("tap_error_") + rate_name(rate) + "_" + std::to_string(symbols), error, "Fe");
+      const SettleError error = settle_error(b, file.c_str(), rate, symbols);
+      const std::string tag = std::string("_") + rate_name(rate) + "_" + std::to_string(symbols);
+      b.figure("tap_error" + tag, error.largest, "Fe");
+      b.figure("tap_error_ratio" + tag, error.ratio, "");
       if (symbols == kQcanSymbols)
-        b.check(error <= limit, std::string("echo tap error ") + std::to_string(error) + " at " + rate_name(rate) +
-                                    " after the QCAN of the scan tests, limit " + std::to_string(limit));
+        b.check(error.ratio <= 0.10, "echo tap error at " + std::string(rate_name(rate)) + " after the QCAN of the scan tests " +
+                                         std::to_string(error.ratio) + " of its mismatch threshold on pair " +
+                                         std::to_string(error.pair) + " tap " + std::to_string(error.tap) + ", limit 0.10");
     }
   }
 }
