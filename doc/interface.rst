@@ -2501,8 +2501,8 @@ when a read was granted in that cycle. The buffer holds at most two reads,
 and it ends a cycle with two only when no read was granted in it. At the end
 of any cycle at most five accepted reads are therefore unanswered (four
 granted and one buffered on a free bus, or three granted and two buffered in
-the first cycle in which a higher requester holds the bus). A flush or a
-reset leaves none.
+the first cycle in which a higher requester holds the bus). Reads dropped by
+a flush or a reset no longer count as unanswered.
 
 The cycles of pair ``p`` are the following, with ``g`` the cycle in which the
 answer to its ``GA`` read reaches ``dk_diag``, ``w`` that of its last window
