@@ -627,10 +627,11 @@ against 18.3). In a probe with the bit-exact model standing in for the
 design, which gave the same 20.4, that error sits on tap 16 of pair 0, the
 peak of the short at 4.1 m in segment 0, whose threshold is 1,929, and every
 other scanned tap lay within 5.2. The largest errors fall two- to
-threefold from 40,000 to 48,000 symbols at every rate, so the taps are still
-settling, and in the probe the largest error sat on the largest scanned tap. The table below gives the
-figures of one run on the design (seed 42). The ratio is the largest error
-over the mismatch threshold of its tap's segment, and its limit is 0.10.
+threefold from 40,000 to 48,000 symbols at every rate, so the taps are
+still settling, and in the probe the largest error sat on the largest
+scanned tap. The table below gives the figures of one run on the design
+(seed 42). The ratio is the largest over the scanned taps of the error over
+the mismatch threshold of the tap's segment, and its limit is 0.10.
 
 .. table:: Scanned echo tap error after QCAN, unit gain (``make test-long``)
 
