@@ -613,9 +613,9 @@ own tests.
      - The errors of the scanned echo taps at unit gain against the channel
        after 40,000 and 48,000 symbols of QCAN on the fault cases ``b`` at
        every rate of both builds. After 48,000 symbols every tap must lie
+       within 10 % of the rate's smallest reset mismatch threshold, and
        within 10 % of the reset mismatch threshold of its own segment, with
-       the segment counted from the pair's hybrid peak. The largest error
-       is reported as well.
+       the segment counted from the pair's hybrid peak.
    * - ``diag_live_10g``, ``diag_live_5g_ap``
      - One 1 m section of 120 or 80 ohm per pair between 5 and 20 m. The
        pairs are scanned in QUIET at a gain of 2.25 and again in DATA at unit
@@ -634,10 +634,11 @@ within 10 % of the rate's smallest mismatch threshold, at every rate of both
 builds, with the first reset thresholds of section 16.3.
 
 The scan compares each tap only with the thresholds of its own segment
-(section 16.2), so ``diag_quiet_settle`` (``make test-long``) holds each
-tap to 10 % of the mismatch threshold of its segment. The earlier limit of
-10 % of the smallest threshold failed at 2.5G in the full build (20.4
-against 18.3). In a probe with the bit-exact model standing in for the
+(section 16.2), so ``diag_quiet_settle`` (``make test-long``) also holds
+each tap to 10 % of the mismatch threshold of its segment. The limit of
+10 % of the smallest threshold fails at 2.5G in the full build (20.4
+against 18.3, Known Issues), and the limit per segment is met at every
+rate. In a probe with the bit-exact model standing in for the
 design, which gave the same 20.4, that error sits on tap 16 of pair 0, the
 peak of the short at 4.1 m in segment 0, whose threshold is 1,929, and every
 other scanned tap lay within 5.2. The largest errors fall two- to

@@ -394,22 +394,28 @@ SettleError settle_error(Bench& b, const char* file, int rate, int64_t qcan_symb
   return worst;
 }
 
-// The fault cases b hold no reflection past the last tap. The scan compares
-// each tap with the threshold of its own segment, so the QCAN length of the
-// scan tests must leave every tap within 10 % of that mismatch threshold.
-// 40,000 symbols is reported as the next shorter length.
+// The fault cases b hold no reflection past the last tap. The QCAN length of
+// the scan tests must leave every tap within 10 % of the rate's smallest
+// mismatch threshold, the limit it was chosen by, and within 10 % of the
+// mismatch threshold of its own segment, which is what the scan compares it
+// with. 40,000 symbols is reported as the next shorter length.
 void quiet_settle(Bench& b, const std::vector<int>& rates) {
   for (int rate : rates) {
     const std::string file = std::string("fault_") + rate_name(rate) + "_b" + (kApBuild ? "_ap" : "");
+    const double limit = 0.10 * mismatch_of(reg::diag_reset(rate), 7);
     for (int64_t symbols : {int64_t{40000}, kQcanSymbols}) {
       const SettleError error = settle_error(b, file.c_str(), rate, symbols);
       const std::string tag = std::string("_") + rate_name(rate) + "_" + std::to_string(symbols);
       b.figure("tap_error" + tag, error.largest, "Fe");
       b.figure("tap_error_ratio" + tag, error.ratio, "");
-      if (symbols == kQcanSymbols)
+      if (symbols == kQcanSymbols) {
+        b.check(error.largest <= limit, std::string("echo tap error ") + std::to_string(error.largest) + " at " +
+                                            rate_name(rate) + " after the QCAN of the scan tests, limit " +
+                                            std::to_string(limit));
         b.check(error.ratio <= 0.10, "echo tap error at " + std::string(rate_name(rate)) + " after the QCAN of the scan tests " +
                                          std::to_string(error.ratio) + " of its mismatch threshold on pair " +
                                          std::to_string(error.pair) + " tap " + std::to_string(error.tap) + ", limit 0.10");
+      }
     }
   }
 }
