@@ -9,7 +9,7 @@ BUILDS    := full ap
 ap_PARAM  := -GApBuild=1
 full_PARAM := -GApBuild=0
 
-.PHONY: all lint elab test coverage mutants formal study-train study-canc guard-gain synth syn-thp pnr gl-top clean
+.PHONY: all lint elab test coverage mutants formal study-train study-canc seed-spread guard-gain synth syn-thp pnr gl-top clean
 
 all: lint elab test
 
@@ -92,6 +92,12 @@ study-train:
 
 study-canc:
 	python3 dv/py/train_study.py --push $(STUDY_FLAGS)
+
+# noise-free adaptive cases of the NumPy model over the five data seeds
+SPREAD_FLAGS ?=
+
+seed-spread:
+	python3 dv/py/seed_spread.py $(SPREAD_FLAGS)
 
 # guard gain measure of the bit-exact model against the FFE taps
 GUARD_FLAGS ?=
