@@ -221,11 +221,26 @@ weaknesses found by probes and by reasoning.
        presets, B1 arming, the longer gain block, the timing hold), and not
        on the design. ``make test`` runs one seed per case on the design.
    * - Seed spread at 30 m and 55 m 10G
-     - In the NumPy model, data seed 4 leaves pair 1 of the 30 m and 55 m
-       10G cases 2 to 2.9 dB below the other seeds, with no symbol errors and
-       no guard failure. Its exported DFE lies 0.12 to 0.13 from the MMSE
-       precoder against 0.01 to 0.04 for the other seeds. The cause was not
-       found.
+     - In the NumPy model at the register reset values, the five data seeds
+       of the noise-free 30 m and 55 m 10G cases spread by 2.54 and 2.41 dB
+       on pair 1, and by 0.46 dB on pair 3 at 55 m, with no symbol errors
+       and no guard failure. Seed 4 is thrown at the first FFE step
+       (``FFE_START`` 8) about 1,000 vectors into TADP, on a stretch of the
+       PAM2 training data rich in low frequencies. The pair then retrains to
+       a set whose FFE tail (taps 7 to 23) and DFE taps 1 to 17 are displaced
+       together along a direction that the PAM2 error hardly resolves, and
+       the floor steps pull it back by only 0.004 over 50,000 vectors, so
+       the exported precoder lies 0.13 from the MMSE precoder of the pair
+       against 0.01 for the other seeds. A smaller DFE step
+       (``DFE_SHIFT`` 6) does not prevent this. With ``FFE_START`` 9 and
+       ``ANNEAL`` 8,192 no seed is thrown, the spread of the 30 m, 55 m and
+       100 m 10G full cases is at most 0.20 dB, the 100 m 10G means lose
+       0.05 to 0.13 dB and the export comes 4,096 strobes later. These values
+       are in ``SPREAD_FIX`` of the NumPy model and in ``make seed-spread``
+       with ``--fixed``. The 5G and 2.5G cases and the ap build have not been
+       run with them over five seeds, and the register reset values of the
+       design are unchanged, because the adaptive tests of ``make test`` were
+       not run on a design with them.
    * - Gate-level unit benches after the shared helpers
      - ``tb_gl_ffe``, ``tb_gl_dfe``, ``tb_echo`` and ``tb_next`` take their
        helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then all four

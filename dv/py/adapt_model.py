@@ -7,7 +7,7 @@ import argparse
 import os
 import sys
 import time
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
@@ -94,6 +94,11 @@ RESET_SETTINGS = Settings(canc_q=6, canc_t=12, canc_d=13, ffe_start=8, ffe_floor
                           export_mse=0xC00, export_dwell=0x4000, ffe_hold=8192, train_limit=0x100,
                           gain_en=True, main_en=True, b1_en=True, restart_limit=3,
                           gain_min=864, gain_max=1440, b1_window=0x800)
+
+# A first FFE step at shift 8 can be thrown by a low-frequency stretch of the
+# training data at 10G and leave a displaced precoder. These values start the
+# anneal at 9 and give it two steps of 8192.
+SPREAD_FIX = replace(RESET_SETTINGS, ffe_start=9, anneal=8192)
 
 
 @dataclass

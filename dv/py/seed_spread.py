@@ -8,7 +8,6 @@ import os
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
-from dataclasses import replace
 
 import numpy as np
 
@@ -21,13 +20,13 @@ CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests
 
 
 def run(job):
-    length, rate, ap, seed, ffe_start = job
+    length, rate, ap, seed, fixed = job
     case = cm.read_case(os.path.join(CASE_DIR, f"ch_{length}m_{rate}.txt"))
     name = preset_gen.preset_name(length, rate, "ap" if ap else "full")
     pc, ffe, dfe = preset_gen.read_presets(os.path.join(CASE_DIR, "presets.txt"))[name]
     plan = am.case_plan(ap, rate, length)
     plan = am.Plan(plan.quiet, plan.train, plan.data * am.LONG_DATA)
-    settings = am.RESET_SETTINGS if ffe_start < 0 else replace(am.RESET_SETTINGS, ffe_start=ffe_start)
+    settings = am.SPREAD_FIX if fixed else am.RESET_SETTINGS
     lanes = 1 if ap else 2
     window = am.window_vectors(plan, ap)
     cpu = time.process_time()
@@ -45,7 +44,7 @@ def main():
     parser = argparse.ArgumentParser(description="noise-free adaptive cases over the five data seeds")
     parser.add_argument("--cases", default="30:10g:full,55:10g:full",
                         help="comma-separated length:rate:build, or all")
-    parser.add_argument("--ffe-start", type=int, default=-1, help="FFE_START in place of its reset value")
+    parser.add_argument("--fixed", action="store_true", help="FFE_START 9 and ANNEAL 8192 in place of the reset values")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -54,7 +53,7 @@ def main():
     else:
         cases = [(int(length), rate, build == "ap")
                  for length, rate, build in (item.split(":") for item in args.cases.split(","))]
-    jobs = [(length, rate, ap, seed, args.ffe_start) for length, rate, ap in cases for seed in am.LONG_SEEDS]
+    jobs = [(length, rate, ap, seed, args.fixed) for length, rate, ap in cases for seed in am.LONG_SEEDS]
 
     start = time.time()
     total = 0.0
