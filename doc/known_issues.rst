@@ -233,14 +233,9 @@ weaknesses found by probes and by reasoning.
        the exported precoder lies 0.13 from the MMSE precoder of the pair
        against 0.01 for the other seeds. A smaller DFE step
        (``DFE_SHIFT`` 6) does not prevent this. With ``FFE_START`` 9 and
-       ``ANNEAL`` 8,192 no seed is thrown, the spread of the 30 m, 55 m and
-       100 m 10G full cases is at most 0.20 dB, the 100 m 10G means lose
-       0.05 to 0.13 dB and the export comes 4,096 strobes later. These values
-       are in ``SPREAD_FIX`` of the NumPy model and in ``make seed-spread``
-       with ``--fixed``. The 5G and 2.5G cases and the ap build have not been
-       run with them over five seeds, and the register reset values of the
-       design are unchanged, because the adaptive tests of ``make test`` were
-       not run on a design with them.
+       ``ANNEAL`` 8,192 no seed is thrown (section 4). The register reset
+       values of the design are unchanged, because the adaptive tests of
+       ``make test`` were not run on a design with these values.
    * - Gate-level unit benches after the shared helpers
      - ``tb_gl_ffe``, ``tb_gl_dfe``, ``tb_echo`` and ``tb_next`` take their
        helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then all four
@@ -499,3 +494,58 @@ weaknesses found by probes and by reasoning.
      - A ``diag_done`` reported in a flush cycle, after a scan that ends in
        the cycle before it, is counted by the model because section 9.5
        lists no exception. No test runs the case.
+
+4 Seed spread with the proposed training values
+===============================================
+
+``SPREAD_FIX`` of the NumPy model sets ``FFE_START`` to 9 and ``ANNEAL`` to
+8,192 and keeps every other register at its reset value. The export then
+comes at TRAIN vector 41,260 at 10G and 41,270 to 41,275 at 5G and 2.5G,
+4,096 strobes later than at the reset values. The table below gives the
+noise-free cases that were run with it over the five data seeds. The spread
+is the highest minus the lowest seed, and the change is the mean against the
+five-seed reference at the reset values, both per pair in dB. The 10G cases
+were run by ``make seed-spread SPREAD_FLAGS=--fixed``, the others by the
+long-run generator of the NumPy model with these values in place of the
+reset values. The 30 m 5G and 2.5G cases, 55 m 2.5G and the 30 m and 55 m
+cases of the ap build were not run.
+
+.. list-table:: Five-seed spread with FFE_START 9 and ANNEAL 8,192
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Case
+     - Spread, pairs 0 to 3
+     - Change of the mean
+   * - 30 m 10G full
+     - 0.04 0.06 0.12 0.05
+     - +0.01 +0.44 +0.04 0.00
+   * - 55 m 10G full
+     - 0.15 0.07 0.09 0.10
+     - -0.04 +0.62 -0.02 +0.07
+   * - 100 m 10G full
+     - 0.15 0.09 0.20 0.20
+     - -0.05 -0.13 -0.06 -0.08
+   * - 55 m 5G full
+     - 0.09 0.18 0.10 0.06
+     - 0.00 +0.02 +0.03 -0.02
+   * - 100 m 5G full
+     - 0.09 0.08 0.05 0.04
+     - -0.01 0.00 -0.04 +0.02
+   * - 100 m 2.5G full
+     - 0.06 0.04 0.06 0.04
+     - +0.02 0.00 0.00 -0.03
+   * - 100 m 5G ap
+     - 0.10 0.08 0.05 0.04
+     - 0.00 -0.01 0.00 +0.01
+   * - 100 m 2.5G ap
+     - 0.04 0.10 0.10 0.07
+     - -0.03 -0.05 -0.02 -0.01
+
+The 100 m 10G case loses up to 0.13 dB of its mean, and in the reference
+run of ``make test`` length (data seed 1) its pairs 2 and 3 end 0.17 and
+0.25 dB lower. With
+``ANNEAL`` 4,096 instead, pair 3 of that case lost 0.2 to 0.4 dB. The noisy
+100 m 10G case of ``make test`` exports at TRAIN vector 47,980 instead of
+37,180, because its MSE dwell restarts. At 5G and 2.5G the export comes
+3,730 vectors before the end of the 45,000-vector TRAIN of the test plans.
