@@ -505,9 +505,10 @@ comes at TRAIN vector 41,260 at 10G and 41,270 to 41,275 at 5G and 2.5G,
 noise-free cases that were run with it over the five data seeds. The spread
 is the highest minus the lowest seed, and the change is the mean against the
 five-seed reference at the reset values, both per pair in dB. The 10G cases
-were run by ``make seed-spread SPREAD_FLAGS=--fixed``, the others by the
+were run by ``make seed-spread SPREAD_FLAGS="--fixed --cases
+30:10g:full,55:10g:full,100:10g:full"`` (424 s of CPU), the others by the
 long-run generator of the NumPy model with these values in place of the
-reset values. The 30 m 5G and 2.5G cases, 55 m 2.5G and the 30 m and 55 m
+reset values, from its figures rounded to 0.01 dB. The 30 m 5G and 2.5G cases, 55 m 2.5G and the 30 m and 55 m
 cases of the ap build were not run.
 
 .. list-table:: Five-seed spread with FFE_START 9 and ANNEAL 8,192
@@ -519,13 +520,13 @@ cases of the ap build were not run.
      - Change of the mean
    * - 30 m 10G full
      - 0.04 0.06 0.12 0.05
-     - +0.01 +0.44 +0.04 0.00
+     - +0.01 +0.44 +0.04 -0.01
    * - 55 m 10G full
-     - 0.15 0.07 0.09 0.10
+     - 0.16 0.07 0.10 0.10
      - -0.04 +0.62 -0.02 +0.07
    * - 100 m 10G full
-     - 0.15 0.09 0.20 0.20
-     - -0.05 -0.13 -0.06 -0.08
+     - 0.14 0.09 0.20 0.20
+     - -0.04 -0.13 -0.06 -0.08
    * - 55 m 5G full
      - 0.09 0.18 0.10 0.06
      - 0.00 +0.02 +0.03 -0.02
