@@ -508,8 +508,8 @@ five-seed reference at the reset values, both per pair in dB. The 10G cases
 were run by ``make seed-spread SPREAD_FLAGS="--fixed --cases
 30:10g:full,55:10g:full,100:10g:full"`` (424 s of CPU), the others by the
 long-run generator of the NumPy model with these values in place of the
-reset values, from its figures rounded to 0.01 dB. The 30 m 5G and 2.5G cases, 55 m 2.5G and the 30 m and 55 m
-cases of the ap build were not run.
+reset values, from its figures rounded to 0.01 dB. The 30 m cases at 5G and 2.5G of both builds were not run, nor were
+the noisy cases.
 
 .. list-table:: Five-seed spread with FFE_START 9 and ANNEAL 8,192
    :header-rows: 1
@@ -530,6 +530,15 @@ cases of the ap build were not run.
    * - 55 m 5G full
      - 0.09 0.18 0.10 0.06
      - 0.00 +0.02 +0.03 -0.02
+   * - 55 m 2.5G full
+     - 0.10 0.04 0.10 0.08
+     - +0.02 0.00 -0.03 +0.02
+   * - 55 m 5G ap
+     - 0.07 0.06 0.14 0.08
+     - 0.00 0.00 -0.05 0.00
+   * - 55 m 2.5G ap
+     - 0.04 0.11 0.12 0.14
+     - +0.03 0.00 0.00 +0.01
    * - 100 m 5G full
      - 0.09 0.08 0.05 0.04
      - -0.01 0.00 -0.04 +0.02
