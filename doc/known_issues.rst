@@ -212,11 +212,21 @@ weaknesses found by probes and by reasoning.
        presets, B1 arming, the longer gain block, the timing hold), and not
        on the design. ``make test`` runs one seed per case on the design.
    * - Seed spread at 30 m and 55 m 10G
-     - In the NumPy model, data seed 4 leaves pair 1 of the 30 m and 55 m
-       10G cases 2 to 2.9 dB below the other seeds, with no symbol errors and
-       no guard failure. Its exported DFE lies 0.12 to 0.13 from the MMSE
-       precoder against 0.01 to 0.04 for the other seeds. The cause was not
-       found.
+     - In the NumPy model at the register reset values, the five data seeds
+       of the noise-free 30 m and 55 m 10G cases spread by 2.54 and 2.41 dB
+       on pair 1, and by 0.46 dB on pair 3 at 55 m, with no symbol errors
+       and no guard failure. Seed 4 is thrown at the first FFE step
+       (``FFE_START`` 8) about 1,000 vectors into TADP, on a stretch of the
+       PAM2 training data rich in low frequencies. The pair then retrains to
+       a set whose FFE tail (taps 7 to 23) and DFE taps 1 to 17 are displaced
+       together along a direction that the PAM2 error hardly resolves, and
+       the floor steps pull it back by only 0.004 over 50,000 vectors, so
+       the exported precoder lies 0.13 from the MMSE precoder of the pair
+       against 0.01 for the other seeds. A smaller DFE step
+       (``DFE_SHIFT`` 6) does not prevent this. With ``FFE_START`` 9 and
+       ``ANNEAL`` 8,192 no seed is thrown (section 4). The register reset
+       values of the design are unchanged, because the adaptive tests of
+       ``make test`` were not run on a design with these values.
    * - Gate-level unit benches after the shared helpers
      - ``tb_gl_ffe``, ``tb_gl_dfe``, ``tb_echo`` and ``tb_next`` take their
        helpers from ``dk_tb_pkg`` and ``canc_bench.svh``. Since then all four
@@ -560,3 +570,68 @@ mismatch threshold. ``none`` marks a segment with no terminated echo.
    ap     2.5G   7        none          1.65           2.75       2.59        0 of 74
    =====  =====  =======  ============  =============  =========  ==========  ===============
 
+
+5 Seed spread with the proposed training values
+===============================================
+
+``SPREAD_FIX`` of the NumPy model sets ``FFE_START`` to 9 and ``ANNEAL`` to
+8,192 and keeps every other register at its reset value. The export then
+comes at TRAIN vector 41,260 at 10G and 41,270 to 41,275 at 5G and 2.5G,
+4,096 strobes later than at the reset values. The table below gives the
+noise-free cases that were run with it over the five data seeds. The spread
+is the highest minus the lowest seed, and the change is the mean against the
+five-seed reference at the reset values, both per pair in dB. The 10G cases
+were run by ``make seed-spread SPREAD_FLAGS="--fixed --cases
+30:10g:full,55:10g:full,100:10g:full"`` (424 s of CPU), the others by the
+long-run generator of the NumPy model with these values in place of the
+reset values, from its figures rounded to 0.01 dB. The 30 m cases at 5G and 2.5G of both builds were not run, nor were
+the noisy cases.
+
+.. list-table:: Five-seed spread with FFE_START 9 and ANNEAL 8,192
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Case
+     - Spread, pairs 0 to 3
+     - Change of the mean
+   * - 30 m 10G full
+     - 0.04 0.06 0.12 0.05
+     - +0.01 +0.44 +0.04 -0.01
+   * - 55 m 10G full
+     - 0.16 0.07 0.10 0.10
+     - -0.04 +0.62 -0.02 +0.07
+   * - 100 m 10G full
+     - 0.14 0.09 0.20 0.20
+     - -0.04 -0.13 -0.06 -0.08
+   * - 55 m 5G full
+     - 0.09 0.18 0.10 0.06
+     - 0.00 +0.02 +0.03 -0.02
+   * - 55 m 2.5G full
+     - 0.10 0.04 0.10 0.08
+     - +0.02 0.00 -0.03 +0.02
+   * - 55 m 5G ap
+     - 0.07 0.06 0.14 0.08
+     - 0.00 0.00 -0.05 0.00
+   * - 55 m 2.5G ap
+     - 0.04 0.11 0.12 0.14
+     - +0.03 0.00 0.00 +0.01
+   * - 100 m 5G full
+     - 0.09 0.08 0.05 0.04
+     - -0.01 0.00 -0.04 +0.02
+   * - 100 m 2.5G full
+     - 0.06 0.04 0.06 0.04
+     - +0.02 0.00 0.00 -0.03
+   * - 100 m 5G ap
+     - 0.10 0.08 0.05 0.04
+     - 0.00 -0.01 0.00 +0.01
+   * - 100 m 2.5G ap
+     - 0.04 0.10 0.10 0.07
+     - -0.03 -0.05 -0.02 -0.01
+
+The 100 m 10G case loses up to 0.13 dB of its mean, and in the reference
+run of ``make test`` length (data seed 1) its pairs 2 and 3 end 0.17 and
+0.25 dB lower. With
+``ANNEAL`` 4,096 instead, pair 3 of that case lost 0.2 to 0.4 dB. The noisy
+100 m 10G case of ``make test`` exports at TRAIN vector 47,980 instead of
+37,180, because its MSE dwell restarts. At 5G and 2.5G the export comes
+3,730 vectors before the end of the 45,000-vector TRAIN of the test plans.
