@@ -224,7 +224,7 @@ weaknesses found by probes and by reasoning.
        the exported precoder lies 0.13 from the MMSE precoder of the pair
        against 0.01 for the other seeds. A smaller DFE step
        (``DFE_SHIFT`` 6) does not prevent this. With ``FFE_START`` 9 and
-       ``ANNEAL`` 8,192 no seed is thrown (section 4). The register reset
+       ``ANNEAL`` 8,192 no seed is thrown (section 5). The register reset
        values of the design are unchanged, because the adaptive tests of
        ``make test`` were not run on a design with these values.
    * - Gate-level unit benches after the shared helpers
