@@ -7,6 +7,7 @@ REPO_ROOT   ?= $(abspath $(CKPT_DIR)/../../..)
 BUILD_DIR   ?= $(REPO_ROOT)/build
 RTL_DIR     ?= $(REPO_ROOT)/rtl
 VERILATOR   ?= verilator
+CKPT_CACHE  ?= $(shell command -v ccache 2>/dev/null)
 PYTHON      ?= python3
 CXX         ?= g++
 CKPT_JOBS   ?= 2
@@ -31,9 +32,9 @@ CKPT_VFLAGS = --cc --exe --build -j $(CKPT_JOBS) --top-module dk_ckpt --assert \
 build-ckpt:
 	@test -f $(RTL_DIR)/ckpt/dk_ckpt.sv || { echo "missing $(RTL_DIR)/ckpt/dk_ckpt.sv"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/ckpt_full $(BUILD_DIR)/ckpt_ap
-	$(VERILATOR) $(CKPT_VFLAGS) -GApBuild=0 -CFLAGS -DCKPT_AP_BUILD=0 \
+	OBJCACHE=$(CKPT_CACHE) $(VERILATOR) $(CKPT_VFLAGS) -GApBuild=0 -CFLAGS -DCKPT_AP_BUILD=0 \
 	  --Mdir $(BUILD_DIR)/ckpt_full $(CKPT_RTL) $(CKPT_COV_SRCS) $(CKPT_TB)
-	$(VERILATOR) $(CKPT_VFLAGS) -GApBuild=1 -CFLAGS -DCKPT_AP_BUILD=1 \
+	OBJCACHE=$(CKPT_CACHE) $(VERILATOR) $(CKPT_VFLAGS) -GApBuild=1 -CFLAGS -DCKPT_AP_BUILD=1 \
 	  --Mdir $(BUILD_DIR)/ckpt_ap $(CKPT_RTL) $(CKPT_COV_SRCS) $(CKPT_TB)
 
 test-ckpt: build-ckpt

@@ -7,6 +7,7 @@ REPO_ROOT    ?= $(abspath $(SCHED_DIR)/../../..)
 BUILD_DIR    ?= $(REPO_ROOT)/build
 RTL_DIR      ?= $(REPO_ROOT)/rtl
 VERILATOR    ?= verilator
+SCHED_CACHE  ?= $(shell command -v ccache 2>/dev/null)
 PYTHON       ?= python3
 SCHED_JOBS   ?= 2
 
@@ -21,9 +22,9 @@ SCHED_VFLAGS = --cc --exe --build -j $(SCHED_JOBS) --top-module dk_sched_tb --as
 
 build-sched:
 	@mkdir -p $(BUILD_DIR)/sched_full $(BUILD_DIR)/sched_ap
-	$(VERILATOR) $(SCHED_VFLAGS) -GApBuild=0 -CFLAGS -DSCHED_AP_BUILD=0 \
+	OBJCACHE=$(SCHED_CACHE) $(VERILATOR) $(SCHED_VFLAGS) -GApBuild=0 -CFLAGS -DSCHED_AP_BUILD=0 \
 	  --Mdir $(BUILD_DIR)/sched_full $(SCHED_RTL) $(SCHED_TB)
-	$(VERILATOR) $(SCHED_VFLAGS) -GApBuild=1 -CFLAGS -DSCHED_AP_BUILD=1 \
+	OBJCACHE=$(SCHED_CACHE) $(VERILATOR) $(SCHED_VFLAGS) -GApBuild=1 -CFLAGS -DSCHED_AP_BUILD=1 \
 	  --Mdir $(BUILD_DIR)/sched_ap $(SCHED_RTL) $(SCHED_TB)
 
 test-sched: build-sched

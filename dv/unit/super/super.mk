@@ -7,6 +7,7 @@ REPO_ROOT    ?= $(abspath $(SUPER_DIR)/../../..)
 BUILD_DIR    ?= $(REPO_ROOT)/build
 RTL_DIR      ?= $(REPO_ROOT)/rtl
 VERILATOR    ?= verilator
+SUPER_CACHE  ?= $(shell command -v ccache 2>/dev/null)
 PYTHON       ?= python3
 CXX          ?= g++
 SUPER_JOBS   ?= 2
@@ -31,9 +32,9 @@ SUPER_VFLAGS = --cc --exe --build -j $(SUPER_JOBS) --top-module dk_recov --asser
 build-super:
 	@test -f $(RTL_DIR)/super/dk_recov.sv || { echo "missing $(RTL_DIR)/super/dk_recov.sv"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/super_full $(BUILD_DIR)/super_ap
-	$(VERILATOR) $(SUPER_VFLAGS) -GApBuild=0 -CFLAGS -DSUPER_AP_BUILD=0 \
+	OBJCACHE=$(SUPER_CACHE) $(VERILATOR) $(SUPER_VFLAGS) -GApBuild=0 -CFLAGS -DSUPER_AP_BUILD=0 \
 	  --Mdir $(BUILD_DIR)/super_full $(SUPER_RTL) $(SUPER_COV_SRCS) $(SUPER_TB)
-	$(VERILATOR) $(SUPER_VFLAGS) -GApBuild=1 -CFLAGS -DSUPER_AP_BUILD=1 \
+	OBJCACHE=$(SUPER_CACHE) $(VERILATOR) $(SUPER_VFLAGS) -GApBuild=1 -CFLAGS -DSUPER_AP_BUILD=1 \
 	  --Mdir $(BUILD_DIR)/super_ap $(SUPER_RTL) $(SUPER_COV_SRCS) $(SUPER_TB)
 
 test-super: build-super

@@ -7,6 +7,7 @@ REPO_ROOT  ?= $(abspath $(THP_DIR)/../../..)
 BUILD_DIR  ?= $(REPO_ROOT)/build
 RTL_DIR    ?= $(REPO_ROOT)/rtl
 VERILATOR  ?= verilator
+THP_CACHE  ?= $(shell command -v ccache 2>/dev/null)
 PYTHON     ?= python3
 THP_JOBS   ?= 2
 
@@ -30,9 +31,9 @@ THP_VFLAGS = --cc --exe --build -j $(THP_JOBS) --top-module dk_thp --assert \
 build-thp:
 	@test -f $(RTL_DIR)/thp/dk_thp.sv || { echo "missing $(RTL_DIR)/thp/dk_thp.sv"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/thp_full $(BUILD_DIR)/thp_ap
-	$(VERILATOR) $(THP_VFLAGS) -GApBuild=0 -CFLAGS -DTHP_AP_BUILD=0 \
+	OBJCACHE=$(THP_CACHE) $(VERILATOR) $(THP_VFLAGS) -GApBuild=0 -CFLAGS -DTHP_AP_BUILD=0 \
 	  --Mdir $(BUILD_DIR)/thp_full $(THP_RTL) $(THP_COV_SRCS) $(THP_TB)
-	$(VERILATOR) $(THP_VFLAGS) -GApBuild=1 -CFLAGS -DTHP_AP_BUILD=1 \
+	OBJCACHE=$(THP_CACHE) $(VERILATOR) $(THP_VFLAGS) -GApBuild=1 -CFLAGS -DTHP_AP_BUILD=1 \
 	  --Mdir $(BUILD_DIR)/thp_ap $(THP_RTL) $(THP_COV_SRCS) $(THP_TB)
 
 test-thp: build-thp
