@@ -386,7 +386,15 @@ weaknesses found by probes and by reasoning.
        over both limits (README, Running). Its suite took 66.7 CPU minutes
        for 236 tests, and its mutant table 73.3 CPU minutes for 45 rows. A
        two-core run of the present tree has not been made, so the two-core
-       limit is shown only for the earlier tree.
+       limit is shown only for the earlier tree. A third clean-clone run,
+       with the unit benches on the compiler cache and ``slicer-002`` on
+       ``flags_counts``, ran beside layouts and syntheses at a load average
+       of over 40 on 8 cores. Two tasks of ``sat_no_wrap`` reached their
+       600 s wall-clock limit there, and the run gave no CPU figure before
+       this was written (README, Running). The mutant rows whose mutation
+       removes signals still compile the whole model again, because every
+       generated file includes the headers of every class, and the
+       verilation of the whole design for each top-level row is unchanged.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

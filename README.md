@@ -128,7 +128,10 @@ results of `make test` and the coverage figures. The suite runner starts the
 tests with the longest time limits first. `.ci/run` prints the wall and CPU
 time of each stage, the hit rate of its two compiler caches (one for the
 suite, benches and proofs, one for the mutant table) and, at the end, the
-wall and CPU time of the whole run against its limits.
+wall and CPU time of the whole run against its limits. The top-level
+harnesses and the unit benches are compiled through the compiler cache, in
+the suite and in the mutant copies. The Verilator testbenches of the proofs
+are not.
 
 `.ci/run` installs NumPy and SciPy with pip. Where the first `python3` on
 `PATH` is the distribution's own Python, pip refuses (PEP 668), and
@@ -195,6 +198,27 @@ The table below gives the stages of the run with the cable diagnostics.
 | Top-level tests on the coverage harnesses, 236 tests | `make coverage` | 66.7 CPU min, 233 passed, 3 known failures |
 | Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, every cover point hit |
 | Mutant table, 45 rows | `make mutants` | 73.3 CPU min, 41 killed, 2 equivalent, 1 waived (`ffe-003`), 1 survived (`diag-004`, since moved to `diag_abort_mode`), compiler cache hit rate 84.2 % |
+
+A third run, of the tree with the unit benches on the compiler cache and
+`slicer-002` on `flags_counts`, was started on 22 December 2026 on a clean
+clone with an empty HOME, limited to cores 2 to 7 of a machine whose load
+average rose from 23 to over 40 with layouts, syntheses and other test
+runs beside it. Lint and elaboration passed in 1082 s of wall time and
+9.4 CPU minutes. Two tasks of the `sat_no_wrap` proof (`ffe` and
+`timing`) reached their wall-clock limit of 600 s, so `make formal` failed
+in that run. The other five proofs and the other four tasks passed. At this
+load the wall time says nothing about the 30-minute limit, and the run
+had not finished when this section was written, so the CPU limit is not
+shown met by it.
+
+One row alone on the same cores and load (`make mutants
+MUTANT_FLAGS=slicer-002`) was killed by `flags_counts` at cycle 4027,
+where an APB read gave 0 instead of the model's 8651, after 13.1 CPU
+seconds of test. A `data_30m_10g` run takes 77.5 CPU seconds on a harness
+built as the copies are (`make -f dv/tb/tb.mk TB_OPT=-O0
+TB_VFLAGS=-fno-dfg`), and that test is no longer in the baseline of the
+table. The row took 312 CPU seconds in all, most of it compiling the whole
+model again, because its mutation removes signals.
 
 ## Measured results
 
