@@ -389,9 +389,10 @@ weaknesses found by probes and by reasoning.
        limit is shown only for the earlier tree. A third clean-clone run,
        with the unit benches on the compiler cache and ``slicer-002`` on
        ``flags_counts``, ran beside layouts and syntheses at a load average
-       of over 40 on 8 cores. Two tasks of ``sat_no_wrap`` reached their
-       600 s wall-clock limit there, and the run gave no CPU figure before
-       this was written (README, Running). The mutant rows whose mutation
+       of over 40 on 8 cores. Two tasks of ``sat_no_wrap`` and the build
+       of its testbench reached their 600 s wall-clock limit there, and
+       the run gave no CPU figure before this was written (README,
+       Running). The mutant rows whose mutation
        removes signals still compile the whole model again, because every
        generated file includes the headers of every class, and the
        verilation of the whole design for each top-level row is unchanged.

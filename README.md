@@ -129,9 +129,8 @@ tests with the longest time limits first. `.ci/run` prints the wall and CPU
 time of each stage, the hit rate of its two compiler caches (one for the
 suite, benches and proofs, one for the mutant table) and, at the end, the
 wall and CPU time of the whole run against its limits. The top-level
-harnesses and the unit benches are compiled through the compiler cache, in
-the suite and in the mutant copies. The Verilator testbenches of the proofs
-are not.
+harnesses, the unit benches and the testbenches of the proofs are compiled
+through the compiler cache, in the suite and in the mutant copies.
 
 `.ci/run` installs NumPy and SciPy with pip. Where the first `python3` on
 `PATH` is the distribution's own Python, pip refuses (PEP 668), and
@@ -205,11 +204,13 @@ clone with an empty HOME, limited to cores 2 to 7 of a machine whose load
 average rose from 23 to over 40 with layouts, syntheses and other test
 runs beside it. Lint and elaboration passed in 1082 s of wall time and
 9.4 CPU minutes. Two tasks of the `sat_no_wrap` proof (`ffe` and
-`timing`) reached their wall-clock limit of 600 s, so `make formal` failed
-in that run. The other five proofs and the other four tasks passed. At this
-load the wall time says nothing about the 30-minute limit, and the run
-had not finished when this section was written, so the CPU limit is not
-shown met by it.
+`timing`) and the build of its Verilator testbench reached their
+wall-clock limit of 600 s, so `make formal` failed in that run after
+1858 s. The other five proofs with their testbenches and the other four
+tasks of `sat_no_wrap` passed. The suite and the mutant table had not
+finished when this section was written. No run of the present tree shows
+the CPU limit or the 30-minute limit met, and the two-core limit has not
+been measured on it.
 
 One row alone on the same cores and load (`make mutants
 MUTANT_FLAGS=slicer-002`) was killed by `flags_counts` at cycle 4027,
