@@ -790,8 +790,9 @@ lists the time of each task.
    * - ``sat_no_wrap``
      - One task each: ``rnd``, ``counter`` (``dk_counter``, width 3),
        ``canc`` (``dk_canc_coef``, 16 taps, full 26-bit words), ``ffe``
-       (``dk_ffe_lms``, 2 lanes, taps 0, 5, 7 and 23), ``dfe`` (``dk_dfe``,
-       taps 1 and 48) and ``timing`` (``dk_timing``, full build)
+       (``dk_ffe_lms`` with ``dk_ffe_step``, 2 lanes, taps 0, 5, 7 and
+       23), ``dfe`` (``dk_dfe``, taps 1 and 48) and ``timing``
+       (``dk_timing``, full build)
      - Every saturating update matches the clamped reference for any previous
        value and step and never wraps, and its event is raised exactly when
        a clamp occurs. The canceller event leaves ``dk_canc_coef`` in the

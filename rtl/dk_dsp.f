@@ -23,6 +23,7 @@ rtl/canc/dk_echo.sv
 rtl/canc/dk_next.sv
 rtl/rx/dk_flag_window.sv
 rtl/rx/dk_ffe_lms.sv
+rtl/rx/dk_ffe_step.sv
 rtl/rx/dk_ffe_adjoint.sv
 rtl/rx/dk_ffe_filt.sv
 rtl/rx/dk_ffe_coef.sv

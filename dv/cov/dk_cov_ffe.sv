@@ -19,12 +19,12 @@ module dk_cov_ffe (
 
 endmodule
 
-bind dk_ffe_coef dk_cov_ffe u_cov_ffe (
+bind dk_ffe dk_cov_ffe u_cov_ffe (
   .clk_i     (clk_i),
   .rst_ni    (rst_ni),
-  .bus_i     (bus_write),
+  .bus_i     (u_coef.bus_write),
   .init_i    (adapt_i.ffe_init),
   .preset_i  (train_i.preset),
-  .update_i  (upd_write),
+  .update_i  (u_coef.upd_write),
   .precond_i (u_lms.tag_q[u_lms.WriteStage].precond)
 );

@@ -49,12 +49,43 @@ module dk_ffe
 );
 
   // ==========================================================================
-  // Taps, presets, bus port and update
+  // Gradient and preconditioner passes (c+21 to c+26)
+  // ==========================================================================
+
+  logic                              window_flag;
+  logic                              grad_valid;
+  logic                              grad_adapt;
+  logic                              grad_data;
+  logic                              grad_flag;
+  logic [Taps-1:0][FfePcWidth-1:0]   grad;
+
+  dk_ffe_lms #(
+    .Lanes (Lanes),
+    .Taps  (Taps)
+  ) u_lms (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .flush_i           (ctrl_i.flush),
+    .canc_valid_i      (canc_valid_i),
+    .canc_data_i       (canc_data_i),
+    .err_valid_i       (err_valid_i),
+    .err_mode_i        (err_mode_i),
+    .err_window_flag_i (window_flag),
+    .err_i             (err_i),
+    .precond_i         (train_i.ffe_pc),
+    .grad_valid_o      (grad_valid),
+    .grad_adapt_o      (grad_adapt),
+    .grad_data_o       (grad_data),
+    .grad_flag_o       (grad_flag),
+    .grad_o            (grad)
+  );
+
+  // ==========================================================================
+  // Taps, presets, bus port and tap write (c+27)
   // ==========================================================================
 
   logic [Taps-1:0][FfeCoefWidth-1:0] coef;
   logic [Taps-1:0][FfeFiltWidth-1:0] filt_coef;
-  logic                              window_flag;
   logic                              filt_sat;
   logic                              adj_clamp;
 
@@ -69,12 +100,13 @@ module dk_ffe
     .adapt_i      (adapt_i),
     .train_i      (train_i),
     .pair_i       (pair_i),
-    .canc_valid_i (canc_valid_i),
-    .canc_data_i  (canc_data_i),
     .err_valid_i  (err_valid_i),
-    .err_mode_i   (err_mode_i),
     .err_flags_i  (err_flags_i),
-    .err_i        (err_i),
+    .grad_valid_i (grad_valid),
+    .grad_adapt_i (grad_adapt),
+    .grad_data_i  (grad_data),
+    .grad_flag_i  (grad_flag),
+    .grad_i       (grad),
     .coef_o       (coef),
     .window_o     (window_flag),
     .filt_sat_i   (filt_sat),

@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_ffe_coef.sv : FFE taps, presets, bus port and tap update
+// dk_ffe_coef.sv : FFE taps, presets, bus port and tap write
 // ============================================================================
 
 `include "dk_assert.svh"
@@ -21,17 +21,18 @@ module dk_ffe_coef
   input  train_ctl_t                        train_i,
   input  logic [1:0]                        pair_i,
 
-  // canceller output
-  input  logic                              canc_valid_i,
-  input  logic [Lanes-1:0][CancWidth-1:0]   canc_data_i,
-
-  // slicer error
+  // slicer flags
   input  logic                              err_valid_i,
-  input  mode_e                             err_mode_i,
   input  flags_t                            err_flags_i,
-  input  logic [Lanes-1:0][ErrWidth-1:0]    err_i,
 
-  // taps and error window flag to the filter and the adjoint
+  // preconditioned gradient of the update part (c+27)
+  input  logic                              grad_valid_i,
+  input  logic                              grad_adapt_i,
+  input  logic                              grad_data_i,
+  input  logic                              grad_flag_i,
+  input  logic [Taps-1:0][FfePcWidth-1:0]   grad_i,
+
+  // taps and error window flag to the filter, the update and the adjoint
   output logic [Taps-1:0][FfeCoefWidth-1:0] coef_o,
   output logic                              window_o,
 
@@ -149,7 +150,7 @@ module dk_ffe_coef
   assign window_o = window_flag;
 
   // ==========================================================================
-  // Tap update (c+21 to c+27)
+  // Tap write (c+27)
   // ==========================================================================
 
   logic                              upd_write;
@@ -168,27 +169,24 @@ module dk_ffe_coef
     end
   end
 
-  dk_ffe_lms #(
-    .Lanes (Lanes),
-    .Taps  (Taps)
-  ) u_lms (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .flush_i           (ctrl_i.flush),
-    .canc_valid_i      (canc_valid_i),
-    .canc_data_i       (canc_data_i),
-    .err_valid_i       (err_valid_i),
-    .err_mode_i        (err_mode_i),
-    .err_window_flag_i (window_flag),
-    .err_i             (err_i),
-    .precond_i         (train_i.ffe_pc),
-    .enable_i          (adapt_i.ffe_en),
-    .shift_i           (step_shift_q),
-    .coef_i            (coef_q),
-    .upd_o             (upd_write),
-    .upd_flag_o        (upd_flag),
-    .upd_coef_o        (upd_coef),
-    .upd_sat_o         (upd_sat)
+  dk_ffe_step #(
+    .Taps (Taps)
+  ) u_step (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (ctrl_i.flush),
+    .grad_valid_i (grad_valid_i),
+    .grad_adapt_i (grad_adapt_i),
+    .grad_data_i  (grad_data_i),
+    .grad_flag_i  (grad_flag_i),
+    .grad_i       (grad_i),
+    .enable_i     (adapt_i.ffe_en),
+    .shift_i      (step_shift_q),
+    .coef_i       (coef_q),
+    .upd_o        (upd_write),
+    .upd_flag_o   (upd_flag),
+    .upd_coef_o   (upd_coef),
+    .upd_sat_o    (upd_sat)
   );
 
   // ==========================================================================
@@ -285,7 +283,7 @@ module dk_ffe_coef
   assign main_tap_o = main_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i, adapt_i};
+  assign unused_inputs = ^{ctrl_i.strobe, ctrl_i.rate, ctrl_i.mode, cfg_i, adapt_i, train_i};
 
   // ==========================================================================
   // Assertions

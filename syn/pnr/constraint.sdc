@@ -55,14 +55,16 @@ set budget {
 #   out min -20  hold time of the neighbour's register
 
 # window (the FFE error window flag, from the slicer flag register through
-# the flag OR of the taps part into the adjoint part, with no register
-# between the parts)
+# the flag OR of the taps part into the update and adjoint parts, with no
+# register between the parts)
 #   in max  1500 the slicer register and wire into the FFE (500) and the
-#                OR in the taps part (1000), the adjoint part keeps 1000
+#                OR in the taps part (1000), the update and adjoint parts
+#                keep 1000
 #   in min   20  the slicer flop at the fast corner with no gate in between
-#   out max 1000 wire into the adjoint part and its logic to the product
-#                tag register, the taps part keeps 1000 after its 500 input
-#   out min -20  hold time of the product tag register of the adjoint
+#   out max 1000 wire into the update or adjoint part and its logic to the
+#                product tag register, the taps part keeps 1000 after its
+#                500 input
+#   out min -20  hold time of the product tag register of either part
 
 set port_class {
   reset     {rst_ni}

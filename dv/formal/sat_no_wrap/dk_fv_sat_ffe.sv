@@ -40,6 +40,11 @@ module dk_fv_sat_ffe
   logic                                  upd_flag;
   logic [FfeTaps-1:0][FfeCoefWidth-1:0]  upd_coef;
   logic [FfeTaps-1:0]                    upd_sat;
+  logic                                  grad_valid;
+  logic                                  grad_adapt;
+  logic                                  grad_data;
+  logic                                  grad_flag;
+  logic [FfeTaps-1:0][FfePcWidth-1:0]    grad;
 
   dk_ffe_lms #(
     .Lanes (Lanes)
@@ -54,13 +59,29 @@ module dk_fv_sat_ffe
     .err_window_flag_i (err_window_flag_i),
     .err_i             (err_i),
     .precond_i         (precond_i),
-    .enable_i          (enable_i),
-    .shift_i           (shift_i),
-    .coef_i            (coef_i),
-    .upd_o             (upd),
-    .upd_flag_o        (upd_flag),
-    .upd_coef_o        (upd_coef),
-    .upd_sat_o         (upd_sat)
+    .grad_valid_o      (grad_valid),
+    .grad_adapt_o      (grad_adapt),
+    .grad_data_o       (grad_data),
+    .grad_flag_o       (grad_flag),
+    .grad_o            (grad)
+  );
+
+  dk_ffe_step u_step (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush_i),
+    .grad_valid_i (grad_valid),
+    .grad_adapt_i (grad_adapt),
+    .grad_data_i  (grad_data),
+    .grad_flag_i  (grad_flag),
+    .grad_i       (grad),
+    .enable_i     (enable_i),
+    .shift_i      (shift_i),
+    .coef_i       (coef_i),
+    .upd_o        (upd),
+    .upd_flag_o   (upd_flag),
+    .upd_coef_o   (upd_coef),
+    .upd_sat_o    (upd_sat)
   );
 
   // ==========================================================================

@@ -10,6 +10,7 @@ rtl/canc/dk_csa_reduce.sv
 rtl/canc/dk_canc_coef.sv
 rtl/regs/dk_counter.sv
 rtl/rx/dk_ffe_lms.sv
+rtl/rx/dk_ffe_step.sv
 rtl/canc/dk_csa_comb.sv
 rtl/rx/dk_flag_window.sv
 rtl/rx/dk_dfe.sv
