@@ -22,6 +22,7 @@ rtl/canc/dk_canc_lms.sv
 rtl/canc/dk_echo.sv
 rtl/canc/dk_next.sv
 rtl/rx/dk_flag_window.sv
+rtl/rx/dk_ffe_grad.sv
 rtl/rx/dk_ffe_lms.sv
 rtl/rx/dk_ffe_step.sv
 rtl/rx/dk_ffe_adjoint.sv

@@ -17,10 +17,9 @@ src=$(realpath "${PNR_SRC:-$repo}")
 root=$(realpath -m "${PNR_DIR:-${TMPDIR:-/tmp}/dk_pnr}")
 cores=${NUM_CORES:-2}
 units=("$@")
-# dk_ffe is beyond these machines whole, and so is its part ffe_coef at
-# 58,783 cells, so only the filter and the adjoint parts are taken
+# dk_ffe is beyond these machines whole, so its five parts stand in for it
 (( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt diag timing dfe next echo thp_pair
-                                  ffe_filt ffe_adjoint)
+                                  ffe_filt ffe_grad ffe_lms ffe_coef ffe_adjoint)
 
 case $root in
   "$repo" | "$repo"/*)

@@ -66,7 +66,8 @@ package dk_pkg;
   localparam int unsigned FfeGuardWidth  = 8;
   localparam int unsigned FfeCoefWidth   = FfeFiltWidth + FfeGuardWidth;
   localparam int unsigned FfePasses      = 4;   // preconditioner passes of the update
-  localparam int unsigned FfePcWidth     = ErrWidth + CancWidth + 1 + FfePasses;
+  localparam int unsigned FfeGradWidth   = ErrWidth + CancWidth + 1;
+  localparam int unsigned FfePcWidth     = FfeGradWidth + FfePasses;
   localparam int unsigned DfeFiltWidth   = 16;
   localparam int unsigned DfeGuardWidth  = 8;
   localparam int unsigned DfeCoefWidth   = DfeFiltWidth + DfeGuardWidth;

@@ -49,30 +49,53 @@ module dk_ffe
 );
 
   // ==========================================================================
-  // Gradient and preconditioner passes (c+21 to c+26)
+  // Regressor, error products and lane sum (c+9 to c+22)
   // ==========================================================================
 
-  logic                              window_flag;
-  logic                              grad_valid;
-  logic                              grad_adapt;
-  logic                              grad_data;
-  logic                              grad_flag;
-  logic [Taps-1:0][FfePcWidth-1:0]   grad;
+  logic                                window_flag;
+  logic                                prod_valid;
+  logic                                sum_valid;
+  logic [Taps-1:0][FfeGradWidth-1:0]   lane_sum;
 
-  dk_ffe_lms #(
+  dk_ffe_grad #(
     .Lanes (Lanes),
     .Taps  (Taps)
+  ) u_grad (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (ctrl_i.flush),
+    .canc_valid_i (canc_valid_i),
+    .canc_data_i  (canc_data_i),
+    .err_valid_i  (err_valid_i),
+    .err_i        (err_i),
+    .prod_valid_i (prod_valid),
+    .sum_valid_i  (sum_valid),
+    .grad_o       (lane_sum)
+  );
+
+  // ==========================================================================
+  // Update tags and preconditioner passes (c+21 to c+26)
+  // ==========================================================================
+
+  logic                                grad_valid;
+  logic                                grad_adapt;
+  logic                                grad_data;
+  logic                                grad_flag;
+  logic [Taps-1:0][FfePcWidth-1:0]     grad;
+
+  dk_ffe_lms #(
+    .Taps (Taps)
   ) u_lms (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .flush_i           (ctrl_i.flush),
-    .canc_valid_i      (canc_valid_i),
-    .canc_data_i       (canc_data_i),
     .err_valid_i       (err_valid_i),
     .err_mode_i        (err_mode_i),
     .err_window_flag_i (window_flag),
-    .err_i             (err_i),
+    .grad_i            (lane_sum),
     .precond_i         (train_i.ffe_pc),
+    .prod_valid_o      (prod_valid),
+    .sum_valid_o       (sum_valid),
     .grad_valid_o      (grad_valid),
     .grad_adapt_o      (grad_adapt),
     .grad_data_o       (grad_data),

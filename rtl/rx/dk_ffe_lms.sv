@@ -1,5 +1,5 @@
 // ============================================================================
-// dk_ffe_lms.sv : FFE gradient and preconditioner passes
+// dk_ffe_lms.sv : FFE update tags and preconditioner passes
 // ============================================================================
 
 `include "dk_assert.svh"
@@ -7,8 +7,7 @@
 module dk_ffe_lms
   import dk_pkg::*;
 #(
-  parameter int unsigned Lanes = 2,
-  parameter int unsigned Taps  = FfeTaps
+  parameter int unsigned Taps = FfeTaps
 ) (
   input  logic                                clk_i,
   // assertions disable on the reset, which Verilator counts as a synchronous use
@@ -17,18 +16,20 @@ module dk_ffe_lms
   /* verilator lint_on SYNCASYNCNET */
   input  logic                                flush_i,
 
-  // canceller output the filter used (c+8)
-  input  logic                                canc_valid_i,
-  input  logic [Lanes-1:0][CancWidth-1:0]     canc_data_i,
-
-  // slicer error (c+20)
+  // slicer error tags (c+20)
   input  logic                                err_valid_i,
   input  mode_e                               err_mode_i,
   input  logic                                err_window_flag_i,
-  input  logic [Lanes-1:0][ErrWidth-1:0]      err_i,
+
+  // lane sum of the gradient part (c+23)
+  input  logic [Taps-1:0][FfeGradWidth-1:0]   grad_i,
 
   // preconditioner select (c+23)
   input  logic                                precond_i,
+
+  // stage enables of the gradient part
+  output logic                                prod_valid_o,
+  output logic                                sum_valid_o,
 
   // preconditioned gradient and its tag, registered (c+27)
   output logic                                grad_valid_o,
@@ -42,14 +43,11 @@ module dk_ffe_lms
   // Widths and stages
   // ==========================================================================
 
-  localparam int unsigned LineDepth = Taps + Lanes - 1;
-  localparam int unsigned ProdWidth = ErrWidth + CancWidth;
-  localparam int unsigned GradWidth = ProdWidth + 1;
+  localparam int unsigned GradWidth = FfeGradWidth;
   localparam int unsigned Passes    = FfePasses;
   localparam int unsigned PcWidth   = FfePcWidth;
 
   // stage numbers are clocks after the ADC strobe
-  localparam int unsigned DelayFirst = CancLatency + 1;
   localparam int unsigned ErrStage   = RxLatency;
   localparam int unsigned ProdStage  = ErrStage + 1;
   localparam int unsigned SumStage   = ErrStage + 2;
@@ -65,55 +63,12 @@ module dk_ffe_lms
   } tag_t;
 
   // ==========================================================================
-  // Regressor delay (c+9 to c+20) and line (c+21)
-  // ==========================================================================
-
-  logic [ErrStage:DelayFirst]                   delay_valid_q;
-  logic [ErrStage:DelayFirst][Lanes-1:0][CancWidth-1:0] delay_data_q;
-  logic [LineDepth-1:0][CancWidth-1:0]          line_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delay_valid_q <= '0;
-    end else if (flush_i) begin
-      delay_valid_q <= '0;
-    end else begin
-      delay_valid_q <= {delay_valid_q[ErrStage-1:DelayFirst], canc_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delay_data_q <= '0;
-    end else begin
-      delay_data_q <= {delay_data_q[ErrStage-1:DelayFirst], canc_data_i};
-    end
-  end
-
-  // entry 0 holds the newest symbol, the last lane of the newest vector
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_q <= '0;
-    end else if (flush_i) begin
-      line_q <= '0;
-    end else if (delay_valid_q[ErrStage]) begin
-      for (int i = LineDepth - 1; i >= Lanes; i--) begin
-        line_q[i] <= line_q[i-Lanes];
-      end
-      for (int l = 0; l < Lanes; l++) begin
-        line_q[Lanes-1-l] <= delay_data_q[ErrStage][l];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Error register and tags (c+21 to c+27)
+  // Tags (c+21 to c+27)
   // ==========================================================================
 
   tag_t [WriteStage:ProdStage]         tag_q;
   tag_t                                tag_in;
   logic                                precond_first;
-  logic [Lanes-1:0][ErrWidth-1:0]      err_q;
 
   always_comb begin
     tag_in       = '0;
@@ -137,67 +92,6 @@ module dk_ffe_lms
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else if (err_valid_i) begin
-      err_q <= err_i;
-    end
-  end
-
-  // ==========================================================================
-  // Error times regressor (c+21)
-  // ==========================================================================
-
-  logic signed [ProdWidth-1:0] prod_d [Lanes][Taps];
-  logic signed [ProdWidth-1:0] prod_q [Lanes][Taps];
-
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      for (int k = 0; k < Taps; k++) begin
-        prod_d[l][k] = ProdWidth'($signed(err_q[l])) * ProdWidth'($signed(line_q[Lanes-1-l+k]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int l = 0; l < Lanes; l++) begin
-        for (int k = 0; k < Taps; k++) begin
-          prod_q[l][k] <= '0;
-        end
-      end
-    end else if (tag_q[ProdStage].valid) begin
-      prod_q <= prod_d;
-    end
-  end
-
-  // ==========================================================================
-  // Lane sum (c+22)
-  // ==========================================================================
-
-  logic signed [GradWidth-1:0] grad_d [Taps];
-  logic signed [GradWidth-1:0] grad_q [Taps];
-
-  always_comb begin
-    for (int k = 0; k < Taps; k++) begin
-      grad_d[k] = '0;
-      for (int l = 0; l < Lanes; l++) begin
-        grad_d[k] += GradWidth'(prod_q[l][k]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < Taps; k++) begin
-        grad_q[k] <= '0;
-      end
-    end else if (tag_q[SumStage].valid) begin
-      grad_q <= grad_d;
-    end
-  end
-
   // ==========================================================================
   // Preconditioner passes (c+23 to c+26)
   // ==========================================================================
@@ -212,7 +106,7 @@ module dk_ffe_lms
   logic [Passes-1:0]         pass_on;
 
   for (genvar k = 0; k < Taps; k++) begin : g_pass_first
-    assign pass_in[0][k] = PcWidth'(grad_q[k]);
+    assign pass_in[0][k] = PcWidth'($signed(grad_i[k]));
   end
 
   assign pass_on[0] = precond_first;
@@ -279,13 +173,15 @@ module dk_ffe_lms
   end
 
   // ==========================================================================
-  // Outputs to the write stage of the taps part
+  // Outputs to the gradient part and the tap write
   // ==========================================================================
 
   for (genvar k = 0; k < Taps; k++) begin : g_grad
     assign grad_o[k] = pass_q[Passes-1][k];
   end
 
+  assign prod_valid_o = tag_q[ProdStage].valid;
+  assign sum_valid_o  = tag_q[SumStage].valid;
   assign grad_valid_o = tag_q[WriteStage].valid;
   assign grad_adapt_o = tag_q[WriteStage].adapt;
   assign grad_data_o  = tag_q[WriteStage].data;
@@ -295,8 +191,6 @@ module dk_ffe_lms
   // Assertions
   // ==========================================================================
 
-  `DK_ASSERT(a_regressor_meets_error, !flush_i |-> (delay_valid_q[ErrStage] == err_valid_i),
-             clk_i, rst_ni)
   `DK_ASSERT_KNOWN(a_grad_valid_known, grad_valid_o, clk_i, rst_ni)
   `DK_ASSERT(a_precond_train_only, tag_q[WriteStage].precond |-> tag_q[WriteStage].adapt
              && !tag_q[WriteStage].data, clk_i, rst_ni)

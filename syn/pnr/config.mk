@@ -6,8 +6,8 @@ PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
 # unit: rxcond, dfe, slicer, timing, regs, super, ckpt, diag, echo, next,
-# ffe, ffe_filt, ffe_lms, ffe_coef, ffe_adjoint or thp_pair (one pair's
-# precoder of dk_thp)
+# ffe, ffe_filt, ffe_grad, ffe_lms, ffe_coef, ffe_adjoint or thp_pair (one
+# pair's precoder of dk_thp)
 UNIT    ?= slicer
 
 # ============================================================================
@@ -44,7 +44,8 @@ size_dfe      := ApBuild 0 Taps 22
 size_ffe      := ApBuild 0 Taps 8
 
 size_ffe_filt    := Lanes 2 Taps 8
-size_ffe_lms     := Lanes 2 Taps 8
+size_ffe_grad    := Lanes 2 Taps 8
+size_ffe_lms     := Taps 8
 size_ffe_coef    := Lanes 2 Taps 8
 size_ffe_adjoint := Lanes 2 Taps 8
 

@@ -46,19 +46,36 @@ module dk_fv_sat_ffe
   logic                                  grad_flag;
   logic [FfeTaps-1:0][FfePcWidth-1:0]    grad;
 
-  dk_ffe_lms #(
+  logic                                  prod_valid;
+  logic                                  sum_valid;
+  logic [FfeTaps-1:0][FfeGradWidth-1:0]  lane_sum;
+
+  dk_ffe_grad #(
     .Lanes (Lanes)
-  ) u_lms (
+  ) u_grad (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush_i),
+    .canc_valid_i (canc_valid_i),
+    .canc_data_i  (canc_data_i),
+    .err_valid_i  (err_valid_i),
+    .err_i        (err_i),
+    .prod_valid_i (prod_valid),
+    .sum_valid_i  (sum_valid),
+    .grad_o       (lane_sum)
+  );
+
+  dk_ffe_lms u_lms (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .flush_i           (flush_i),
-    .canc_valid_i      (canc_valid_i),
-    .canc_data_i       (canc_data_i),
     .err_valid_i       (err_valid_i),
     .err_mode_i        (err_mode_i),
     .err_window_flag_i (err_window_flag_i),
-    .err_i             (err_i),
+    .grad_i            (lane_sum),
     .precond_i         (precond_i),
+    .prod_valid_o      (prod_valid),
+    .sum_valid_o       (sum_valid),
     .grad_valid_o      (grad_valid),
     .grad_adapt_o      (grad_adapt),
     .grad_data_o       (grad_data),

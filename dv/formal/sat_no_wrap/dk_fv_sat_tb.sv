@@ -298,7 +298,7 @@ module dk_fv_sat_tb;
       flush          = chance(1);
       ffe_canc_valid = (cycle % 2) == 0;
       ffe_canc_data  = {Lanes{CancWidth'($urandom)}};
-      ffe_err_valid  = u_ffe.u_lms.delay_valid_q[RxLatency] && !flush;
+      ffe_err_valid  = u_ffe.u_grad.delay_valid_q[RxLatency] && !flush;
       ffe_err_mode   = chance(500) ? ModeData : ModeTrain;
       ffe_err_flag   = chance(20);
       ffe_err        = {Lanes{ErrWidth'($urandom)}};

@@ -17,7 +17,7 @@ smtbmc bitwuzla
 rnd:     read_slang -D SYNTHESIS -D FORMAL dk_fv_sat_rnd.sv --top dk_fv_sat_rnd
 counter: read_slang -D SYNTHESIS -D FORMAL -I . dk_counter.sv dk_fv_sat_counter.sv --top dk_fv_sat_counter
 canc:    read_slang -D SYNTHESIS -D FORMAL -I . dk_pkg.sv dk_cbus_port.sv dk_canc_coef.sv dk_fv_sat_canc.sv --top dk_fv_sat_canc
-ffe:     read_slang -D SYNTHESIS -D FORMAL -I . -G AllTaps=0 dk_pkg.sv dk_ffe_lms.sv dk_ffe_step.sv dk_fv_sat_ffe.sv --top dk_fv_sat_ffe
+ffe:     read_slang -D SYNTHESIS -D FORMAL -I . -G AllTaps=0 dk_pkg.sv dk_ffe_grad.sv dk_ffe_lms.sv dk_ffe_step.sv dk_fv_sat_ffe.sv --top dk_fv_sat_ffe
 dfe:     read_slang -D SYNTHESIS -D FORMAL -I . -G ApBuild=0 -G EdgeTaps=1 dk_pkg.sv dk_cbus_port.sv dk_csa_reduce.sv dk_csa_comb.sv dk_flag_window.sv dk_dfe.sv dk_fv_sat_dfe.sv --top dk_fv_sat_dfe
 timing:  read_slang -D SYNTHESIS -D FORMAL -I . -G ApBuild=0 dk_pkg.sv dk_cbus_port.sv dk_strobe.sv dk_mm_detector.sv dk_timing.sv dk_fv_sat_timing.sv --top dk_fv_sat_timing
 prep
@@ -28,6 +28,7 @@ prep
 ../../../rtl/cbus/dk_cbus_port.sv
 ../../../rtl/canc/dk_canc_coef.sv
 ../../../rtl/regs/dk_counter.sv
+../../../rtl/rx/dk_ffe_grad.sv
 ../../../rtl/rx/dk_ffe_lms.sv
 ../../../rtl/rx/dk_ffe_step.sv
 ../../../rtl/canc/dk_csa_reduce.sv

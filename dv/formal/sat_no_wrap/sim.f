@@ -9,6 +9,7 @@ rtl/cbus/dk_cbus_port.sv
 rtl/canc/dk_csa_reduce.sv
 rtl/canc/dk_canc_coef.sv
 rtl/regs/dk_counter.sv
+rtl/rx/dk_ffe_grad.sv
 rtl/rx/dk_ffe_lms.sv
 rtl/rx/dk_ffe_step.sv
 rtl/canc/dk_csa_comb.sv

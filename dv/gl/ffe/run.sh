@@ -4,11 +4,11 @@
 # ============================================================================
 #
 # Usage: dv/gl/ffe/run.sh
-# The bench runs on the netlists of the four parts of dk_ffe (ffe_filt,
-# ffe_lms, ffe_coef, ffe_adjoint), joined by the RTL of dk_ffe, when the routed
-# netlist of each part exists in PNR_DIR or GL_PARTS=1 is set. A part
-# without a routed netlist then takes its synthesized one at the layout
-# size from SYN_ROOT/<part>_layout (SYN_ROOT defaults to dk_syn in the
+# The bench runs on the netlists of the five parts of dk_ffe (ffe_filt,
+# ffe_grad, ffe_lms, ffe_coef, ffe_adjoint), joined by the RTL of dk_ffe,
+# when the routed netlist of each part exists in PNR_DIR or GL_PARTS=1 is
+# set. A part without a routed netlist then takes its synthesized one at the
+# layout size from SYN_ROOT/<part>_layout (SYN_ROOT defaults to dk_syn in the
 # temporary folder). Otherwise GL_NETLIST names the netlist of the whole
 # unit, else the routed one of syn/pnr.sh, else the synthesized one of
 # syn/run_unit.sh at the layout size (in SYN_DIR). The cells become logic
@@ -22,7 +22,7 @@ repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 source "$repo/dv/gl/gl_unit_lib.sh"
 
 tmp=${TMPDIR:-/tmp}
-parts=(ffe_filt ffe_lms ffe_coef ffe_adjoint)
+parts=(ffe_filt ffe_grad ffe_lms ffe_coef ffe_adjoint)
 build=$repo/${BUILD_DIR:-build}/gl/ffe
 
 # layout parameters, for example "ApBuild 0 Taps 8"
@@ -67,7 +67,7 @@ if [[ $use_parts == 1 ]]; then
     sources+=("$build/dk_$part.sv" "$build/dk_${part}_gl.v")
   done
   sources+=("$repo/rtl/rx/dk_ffe.sv")
-  echo "gl-unit: dk_ffe from the RTL of dk_ffe and its four part netlists at $unit_size"
+  echo "gl-unit: dk_ffe from the RTL of dk_ffe and its five part netlists at $unit_size"
 else
   gl_netlist ffe
   echo "gl-unit: dk_ffe from $netlist at $unit_size"

@@ -10,8 +10,8 @@ RTL_DIR   ?= $(EQ_ROOT)/rtl
 VERILATOR ?= verilator
 
 EQ_RTL = $(addprefix $(RTL_DIR)/,pkg/dk_pkg.sv cbus/dk_cbus_port.sv rx/dk_flag_window.sv \
-           rx/dk_ffe_lms.sv rx/dk_ffe_step.sv canc/dk_csa_reduce.sv canc/dk_csa_tree.sv \
-           rx/dk_ffe_adjoint.sv rx/dk_ffe_filt.sv rx/dk_ffe_coef.sv rx/dk_ffe.sv \
+           rx/dk_ffe_grad.sv rx/dk_ffe_lms.sv rx/dk_ffe_step.sv canc/dk_csa_reduce.sv \
+           canc/dk_csa_tree.sv rx/dk_ffe_adjoint.sv rx/dk_ffe_filt.sv rx/dk_ffe_coef.sv rx/dk_ffe.sv \
            canc/dk_csa_comb.sv rx/dk_dfe.sv)
 EQ_TB  = $(EQ_ROOT)/dv/unit/dk_tb_pkg.sv $(EQ_DIR)/tb_eq.sv
 
