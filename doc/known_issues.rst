@@ -19,17 +19,10 @@ is not built.
        whole block is not laid out, and the cancellers, the precoder pair and
        the DFE are laid out at reduced tap counts (README, Layout), so their
        fan-out paths and the deeper trees of the full size are not timed
-       after routing. ``dk_ffe`` is laid out in parts at 8 taps, its smallest
-       size. Its part ``dk_ffe_coef`` (the taps, presets, bus port and
-       update) synthesizes to 58,783 cells at +778.9 ps
-       (``make syn-ffe_coef UNIT_LAYOUT=1``), beyond what these machines
-       route, and is not laid out. It would need a further split, for
-       example at the lane-sum register of the update. The filter part
-       (43,648 cells, +407.1 ps) and the adjoint part (27,913 cells,
-       +768.5 ps) have not been laid out yet, because these machines run one
-       layout beside a full-size synthesis, the precoder pair ran first and
-       the supervisor was next in line. The gate-level test of ``dk_ffe`` therefore
-       ran on the synthesized netlists of its three parts.
+       after routing. ``dk_ffe`` is laid out in five parts at 8 taps, its
+       smallest size (README, Layout). None of the five parts has been laid
+       out yet, so the gate-level test of ``dk_ffe`` ran on their
+       synthesized netlists.
        The layout of ``dk_thp_pair`` (4 taps) has not finished: both of its
        earlier detailed routing runs were stopped from outside after global
        routing, and its third run, on the RTL of release 1.0, was stopped
@@ -406,17 +399,19 @@ weaknesses found by probes and by reasoning.
        codes come from the Interface Specification, section 4.2.
    * - FFE window flag between parts
      - The error window flag is the OR of the slicer flags with the window
-       count of ``dk_ffe_coef`` and enters ``dk_ffe_adjoint`` without a
-       register. The layout SDC splits the period between the two parts
-       (README, Layout), so the flag is timed in each part against its
-       budget and not along the whole path.
+       count of ``dk_ffe_coef`` and enters ``dk_ffe_lms`` and
+       ``dk_ffe_adjoint`` without a register. The layout SDC splits the
+       period between the parts (README, Layout), so the flag is timed in
+       each part against its budget and not along the whole path.
    * - Equivalence of the FFE split
-     - The split of ``dk_ffe`` into parts was checked by the same cell count
-       per type and width in the flattened elaboration of ``dk_dsp``, both
-       builds, by ``make test-eq`` and by five top-level tests. A Yosys
-       equivalence proof of ``dk_ffe`` at 8 taps against the unsplit RTL
-       proved 9,381 of its 15,701 points and was stopped in its induction
-       step to free memory, so it is no result.
+     - The split of ``dk_ffe`` into five parts was checked by
+       ``make test-eq`` (3 configurations, the same update and
+       preconditioning counts as before the split) and by
+       ``data_30m_10g``, ``adapt_100m_10g`` and ``ffe_divergence`` in the
+       full build. The comparison of the flattened elaboration of
+       ``dk_dsp`` with that of the unsplit unit did not finish for this
+       split. A Yosys equivalence proof of the earlier three-part split was
+       stopped in its induction step, so it is no result.
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
        models and no delays, so it shows X propagation only, not timing.

@@ -80,7 +80,7 @@ netlists of ``dk_regs``, ``dk_super``, ``dk_ckpt``, ``dk_diag``,
 of the slicer netlist with one decision bit inverted on one condition failed
 ``data_30m_10g`` at cycle 8,793, so the netlists are in the compared path.
 ``make gl-unit-ffe`` runs the ``dk_ffe`` bench on the whole netlist, or on
-the netlists of its three parts joined by the RTL of ``dk_ffe`` when the
+the netlists of its five parts joined by the RTL of ``dk_ffe`` when the
 parts are routed or ``GL_PARTS=1`` is set.
 
 2 Test list

@@ -106,7 +106,7 @@ Built in this release:
   change and rollback abort a scan, and `DIAG_DONE` is raised in every case.
   The layout of `dk_diag` is not finished (see `doc/known_issues.rst`).
 
-Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair`, of the other two parts of `dk_ffe` and of `dk_diag`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of `dk_thp_pair`, of the five parts of `dk_ffe` and of `dk_diag`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -377,7 +377,9 @@ parameters that `syn/pnr/config.mk` sets.
 | `dk_dfe` | Full build, one pair, 22 taps | `ApBuild 0 Taps 22` |
 | `dk_ffe` | Full build, one pair, 8 taps, synthesized only | `ApBuild 0 Taps 8` |
 | `dk_ffe_filt` | Filter datapath of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
-| `dk_ffe_coef` | Taps, presets, bus port, error window, tap update with its preconditioner passes, saturation event and main-tap measure of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
+| `dk_ffe_grad` | Regressor delay, error products and lane sum of the update of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
+| `dk_ffe_lms` | Update tags and the four preconditioner passes of one pair, 8 taps | `Taps 8` |
+| `dk_ffe_coef` | Taps, presets, bus port, error window, step with its rounding and saturating tap write, saturation event and main-tap measure of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
 | `dk_ffe_adjoint` | Adjoint error path of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
 
 A reduced size has the register stages and control logic of the full size.
@@ -420,29 +422,28 @@ logic and the bus port are unchanged. The following differences remain:
   15,000 a tap, the unit still does not fit these machines, so it is
   synthesized and simulated at this size and laid out in parts.
 
-`dk_ffe` consists of three modules, each with a layout size of its own at
-the 8 taps of the unit: the filter datapath (`dk_ffe_filt`), the taps with
-their presets, bus port, error window and update (`dk_ffe_coef`, which holds
-`dk_ffe_lms`), and the adjoint error path (`dk_ffe_adjoint`). The filter and
-the adjoint fit these machines. `dk_ffe_coef` comes to 58,783 cells, most of
-them in the update, which keeps its pipeline stages only from 8 taps up, so
-like the whole unit it is left out of `make pnr`. The split leaves the
-flattened Yosys elaboration of `dk_dsp` unchanged in both builds, with the
-same count of every cell type and width. The taps, the saturation
-flag of the filter and the clamp of the adjoint leave their parts from
-registers. The error window flag is the OR of the slicer flags with the
-window count, so it passes from `dk_ffe_coef` into `dk_ffe_adjoint` without
-a register. The SDC budgets that path as a port class of its own, given in
-the table below.
+`dk_ffe` consists of five parts, each with a layout size of its own at the
+8 taps of the unit: the filter datapath (`dk_ffe_filt`), the regressor,
+error products and lane sum of the update (`dk_ffe_grad`), the update tags
+and preconditioner passes (`dk_ffe_lms`), the taps with their presets, bus
+port, error window and tap write (`dk_ffe_coef`, whose step, rounding and
+saturating write sit in `dk_ffe_step`), and the adjoint error path
+(`dk_ffe_adjoint`). The flattened Yosys elaboration of `dk_dsp` has not
+been compared with that of the unsplit unit for this split. The taps, the lane sum, the stage enables, tags and last pass of
+the update, the saturation flag of the filter and the clamp of the adjoint
+leave their parts from registers. The error window flag is the OR of the
+slicer flags with the window count, so it passes from `dk_ffe_coef` into
+`dk_ffe_lms` and `dk_ffe_adjoint` without a register. The SDC budgets that
+path as a port class of its own, given in the table below.
 
 | Port | Part | Maximum delay | Minimum delay |
 |------|------|---------------|---------------|
 | `window_o` (output) | `dk_ffe_coef` | 1,000 ps | -20 ps |
-| `err_window_flag_i` (input) | `dk_ffe_adjoint` | 1,500 ps | 20 ps |
+| `err_window_flag_i` (input) | `dk_ffe_lms`, `dk_ffe_adjoint` | 1,500 ps | 20 ps |
 
 Together with the 500 ps input budget of the slicer flags, this gives the
-OR in `dk_ffe_coef` 1,000 ps and the adjoint 1,000 ps up to its product tag
-register.
+OR in `dk_ffe_coef` 1,000 ps and each receiving part 1,000 ps up to its
+product tag register.
 
 The table below gives the rule that each size parameter must meet.
 Elaboration stops with an error on a value that breaks it.
@@ -471,7 +472,9 @@ delays equal the 500 ps budgets of the synthesis tables above.
 | `dk_dfe`, 22 taps | 31,140 | +699 ps | `ffe_valid_i` to a head register of the feedback tree | `make syn-dfe UNIT_LAYOUT=1` |
 | `dk_ffe`, 8 taps | 124,084 | +486 ps | a preconditioner pass register to the next pass | `make syn-ffe UNIT_LAYOUT=1` |
 | `dk_ffe_filt`, 8 taps | 43,648 | +407 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_filt UNIT_LAYOUT=1` |
-| `dk_ffe_coef`, 8 taps | 58,783 | +779 ps | a preconditioner pass register to the next pass | `make syn-ffe_coef UNIT_LAYOUT=1` |
+| `dk_ffe_grad`, 8 taps | 29,598 | +1,050 ps | an error register to a product register | `make syn-ffe_grad UNIT_LAYOUT=1` |
+| `dk_ffe_lms`, 8 taps | 20,337 | +943 ps | `err_window_flag_i` (the window flag from `dk_ffe_coef`) to the product tag register | `make syn-ffe_lms UNIT_LAYOUT=1` |
+| `dk_ffe_coef`, 8 taps | 11,533 | +792 ps | `grad_i` (the last pass from `dk_ffe_lms`) through the tap write to a tap register | `make syn-ffe_coef UNIT_LAYOUT=1` |
 | `dk_ffe_adjoint`, 8 taps | 27,913 | +769 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_adjoint UNIT_LAYOUT=1` |
 
 From the same flow, `dk_dfe` gave 28,417 cells at 20 taps, 33,635 at 24 and 37,922 at 28, and `dk_next` with three 8-tap cancellers gave 87,742 cells
@@ -524,12 +527,13 @@ it could not finish before the landing. Its synthesis figures
 are in the table above.
 
 `dk_super` has not been laid out again from the RTL in which a flush cycle
-ends the export, and the parts `dk_ffe_filt` and `dk_ffe_adjoint`,
-`dk_diag`, and `dk_ckpt` and `dk_regs` with their diagnostic ports have
-not been laid out. These machines run one layout beside a full-size
-synthesis, and the precoder pair ran first. `make gl-reset-<unit>` passed on
-the synthesized netlists of the three parts of `dk_ffe`, of `dk_diag`, of
-`dk_ckpt` and `dk_regs` with the diagnostics and of `dk_super`.
+ends the export, and the five parts of `dk_ffe`, `dk_diag`, and `dk_ckpt`
+and `dk_regs` with their diagnostic ports have not been laid out. These
+machines run one layout beside a full-size synthesis, and the precoder pair
+ran first. `make gl-reset-<unit>` passed on the synthesized netlists of
+`dk_ffe_filt` and `dk_ffe_adjoint`, of `dk_diag`, of `dk_ckpt` and
+`dk_regs` with the diagnostics and of `dk_super`. It has not been run on
+`dk_ffe_grad`, `dk_ffe_lms` and the present `dk_ffe_coef`.
 
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
@@ -557,5 +561,5 @@ the inverted cell drove a bit of the adjoint error, and the bench reported
 | `dk_echo`, 8 taps | routed | taps over the coefficient bus, random PAM16 codes at 10G, 5G and 2.5G with a flush between rates, two QUIET adaptation stretches; every canceller output, saturation event, history word and bus read | 8,287 vectors, 4,833 updates, pass | `make gl-unit-echo` |
 | `dk_next`, one 8-tap canceller | routed | the same for the replica | 8,283 vectors, 4,826 updates, pass | `make gl-unit-next` |
 | `dk_dfe`, 22 taps | synthesized and routed, one run each | summing point, decisions, update with its flag window and saturation, events, gain blocks, presets with the `b1` latch, bus reads, every output every cycle | 60,001 checks, pass | `make gl-unit-dfe` |
-| `dk_ffe`, 8 taps | synthesized, whole and as its three parts joined by the RTL of `dk_ffe`, one run each | outputs, adjoint errors, saturation, main-tap flag and bus reads over 20,000 cycles with preconditioned updates and preset starts | 16,401 vectors, 10,527 updates, pass | `make gl-unit-ffe`, `make gl-unit-ffe GL_PARTS=1` |
+| `dk_ffe`, 8 taps | synthesized, whole and as the three parts of its earlier split (filter, taps with the update, adjoint) joined by the RTL of `dk_ffe`, one run each | outputs, adjoint errors, saturation, main-tap flag and bus reads over 20,000 cycles with preconditioned updates and preset starts | 16,401 vectors, 10,527 updates, pass | `make gl-unit-ffe`, `make gl-unit-ffe GL_PARTS=1` |
 | `dk_thp_pair`, 4 taps | synthesized | four coefficient sets, 7,628 vectors at the 10G, 5G and 2.5G spacing; both codes of every vector against the recursion | 30,512 checks, pass | `make gl-unit-thp_pair` |
