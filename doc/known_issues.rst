@@ -408,9 +408,11 @@ weaknesses found by probes and by reasoning.
        ``make test-eq`` (3 configurations, the same update and
        preconditioning counts as before the split) and by
        ``data_30m_10g``, ``adapt_100m_10g`` and ``ffe_divergence`` in the
-       full build. The comparison of the flattened elaboration of
-       ``dk_dsp`` with that of the unsplit unit did not finish for this
-       split. A Yosys equivalence proof of the earlier three-part split was
+       full build, and ``make gl-unit-ffe GL_PARTS=1`` passed on the five
+       synthesized part netlists. The comparison of the flattened
+       elaboration of ``dk_dsp`` with that of the unsplit unit did not
+       finish for this split, because both Yosys runs ran out of memory on
+       the shared machine. A Yosys equivalence proof of the earlier three-part split was
        stopped in its induction step, so it is no result.
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
