@@ -405,15 +405,22 @@ weaknesses found by probes and by reasoning.
        each part against its budget and not along the whole path.
    * - Equivalence of the FFE split
      - The split of ``dk_ffe`` into five parts was checked by
-       ``make test-eq`` (3 configurations, the same update and
-       preconditioning counts as before the split) and by
-       ``data_30m_10g``, ``adapt_100m_10g`` and ``ffe_divergence`` in the
-       full build, and ``make gl-unit-ffe GL_PARTS=1`` passed on the five
-       synthesized part netlists. The comparison of the flattened
-       elaboration of ``dk_dsp`` with that of the unsplit unit did not
-       finish for this split, because both Yosys runs ran out of memory on
-       the shared machine. A Yosys equivalence proof of the earlier three-part split was
+       ``make test-eq`` (3 configurations, 0 failures), by ``data_30m_10g``,
+       ``adapt_100m_10g`` and ``ffe_divergence`` in the full build and
+       ``ap_30m_5g``, ``adapt_100m_5g_ap`` and ``ffe_divergence_ap`` in the
+       ap build, and ``make gl-unit-ffe GL_PARTS=1`` passed on the five
+       synthesized part netlists. The flattened elaboration of ``dk_dsp``
+       in the ap build has the same count of every cell type and width as
+       that of the unsplit unit. The comparison in the full build did not
+       finish, because its first Yosys run ran out of memory on the shared
+       machine. A Yosys equivalence proof of the earlier three-part split was
        stopped in its induction step, so it is no result.
+   * - Time of the FFE saturation proof
+     - The ``ffe`` task of ``sat_no_wrap`` now proves the gradient, pass and
+       write modules together. On the fully loaded shared machine it passed
+       in 643 s of wall time, over the 600 s task limit that ``.ci/run``
+       gives, where the task on the tree before the split took 462 s there.
+       Its time on an idle machine was not measured.
    * - Gate-level reset check
      - ``make gl-reset-<unit>`` simulates the netlist with the ASAP7 cell
        models and no delays, so it shows X propagation only, not timing.
