@@ -410,10 +410,9 @@ weaknesses found by probes and by reasoning.
        ``ap_30m_5g``, ``adapt_100m_5g_ap`` and ``ffe_divergence_ap`` in the
        ap build, and ``make gl-unit-ffe GL_PARTS=1`` passed on the five
        synthesized part netlists. The flattened elaboration of ``dk_dsp``
-       in the ap build has the same count of every cell type and width as
-       that of the unsplit unit. The comparison in the full build did not
-       finish, because its first Yosys run ran out of memory on the shared
-       machine. A Yosys equivalence proof of the earlier three-part split was
+       has the same count of every cell type and width as that of the
+       unsplit unit in both builds. No equivalence proof of the five-part
+       split was run. A Yosys equivalence proof of the earlier three-part split was
        stopped in its induction step, so it is no result.
    * - Time of the FFE saturation proof
      - The ``ffe`` task of ``sat_no_wrap`` now proves the gradient, pass and

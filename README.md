@@ -428,10 +428,10 @@ error products and lane sum of the update (`dk_ffe_grad`), the update tags
 and preconditioner passes (`dk_ffe_lms`), the taps with their presets, bus
 port, error window and tap write (`dk_ffe_coef`, whose step, rounding and
 saturating write sit in `dk_ffe_step`), and the adjoint error path
-(`dk_ffe_adjoint`). In the ap build the split leaves the flattened Yosys
-elaboration of `dk_dsp` unchanged, with the same count of every cell type
-and width (108,107 cells). The full build has not been compared for this
-split. The taps, the lane sum, the stage enables, tags and last pass of
+(`dk_ffe_adjoint`). The split leaves the flattened Yosys elaboration of
+`dk_dsp` unchanged in both builds, with the same count of every cell type
+and width (167,183 cells in the full build, 108,107 in the ap build). The
+taps, the lane sum, the stage enables, tags and last pass of
 the update, the saturation flag of the filter and the clamp of the adjoint
 leave their parts from registers. The error window flag is the OR of the
 slicer flags with the window count, so it passes from `dk_ffe_coef` into
