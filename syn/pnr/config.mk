@@ -6,8 +6,8 @@ PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 
 # unit: rxcond, dfe, slicer, timing, regs, super, ckpt, diag, echo, next,
-# ffe, ffe_filt, ffe_coef, ffe_adjoint or thp_pair (one pair's precoder of
-# dk_thp)
+# ffe, ffe_filt, ffe_grad, ffe_lms, ffe_coef, ffe_adjoint or thp_pair (one
+# pair's precoder of dk_thp)
 UNIT    ?= slicer
 
 # ============================================================================
@@ -25,10 +25,11 @@ UNIT    ?= slicer
 # which come to 31,140 cells. dk_ffe has 8 taps, the fewest its adder tree
 # and the taps beside the cursor allow, and still synthesizes to 124,084
 # cells, about 15,000 per tap. That size serves make syn-ffe UNIT_LAYOUT=1
-# and the gate-level bench. Its three parts have sizes of their own, each
-# at the same 8 taps: the filter (ffe_filt), the taps with their presets,
-# bus port and update (ffe_coef) and the adjoint (ffe_adjoint). ffe_coef
-# comes to 58,783 cells, so make pnr leaves it out with the whole unit.
+# and the gate-level bench, and make pnr lays out its five parts instead,
+# each at the same 8 taps: the filter (ffe_filt), the regressor, products
+# and lane sum of the update (ffe_grad), the update tags and passes
+# (ffe_lms), the taps with their presets, bus port and tap write (ffe_coef)
+# and the adjoint (ffe_adjoint). ffe_lms has no lane parameter.
 size_rxcond   := ApBuild 0
 size_slicer   := ApBuild 0
 size_timing   := ApBuild 0
@@ -44,6 +45,8 @@ size_dfe      := ApBuild 0 Taps 22
 size_ffe      := ApBuild 0 Taps 8
 
 size_ffe_filt    := Lanes 2 Taps 8
+size_ffe_grad    := Lanes 2 Taps 8
+size_ffe_lms     := Taps 8
 size_ffe_coef    := Lanes 2 Taps 8
 size_ffe_adjoint := Lanes 2 Taps 8
 
