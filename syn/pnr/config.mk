@@ -104,6 +104,18 @@ export CTS_ARGS             = -sink_clustering_enable -repair_clock_nets \
                               -sink_clustering_max_diameter 40
 endif
 
+# Most of the 1,377 registers of the diagnostic take a port or a register
+# set straight from an input, so 633 of them must be delayed by the whole
+# clock latency (about 160 ps at WC through three buffer levels). That needs
+# about 2,520 hold buffers, a little over the 20 % of the cell count that
+# the repair after CTS may insert, and the flow stops there. The repair is
+# moved to a hook that allows twice as many.
+ifeq ($(UNIT),diag)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_DIR)/cts_repair.tcl
+export CTS_BUFFER_PERCENT     = 40
+endif
+
 # The supervisor reads the DFE taps of every pair, so its 4,105 ports need a
 # die perimeter of about 394 um, four times that of a square core at the
 # usual utilization for its cells.
