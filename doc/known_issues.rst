@@ -39,9 +39,10 @@ is not built.
        ended the export and has not been laid out again, because these
        machines run one layout beside a full-size synthesis and the precoder
        pair had not finished.
-       ``dk_diag`` and the ``dk_ckpt`` and ``dk_regs`` with the diagnostic
-       port have been synthesized (README) and checked for reset on their
-       synthesized netlists, but not laid out, for the same reason.
+       ``dk_regs`` with the diagnostic registers has been synthesized
+       (README) and checked for reset on its synthesized netlist, but not
+       laid out again. ``dk_diag`` and ``dk_ckpt`` with the diagnostic
+       reads are laid out (``make pnr-diag``, ``make pnr-ckpt``).
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the
@@ -311,12 +312,6 @@ weaknesses found by probes and by reasoning.
        ports. The reset gating and the wiring of the diagnostic port inside
        ``dk_ckpt`` are checked by the ``dk_ckpt`` unit testbench only, and the
        path through ``dk_diag`` by the top-level tests.
-   * - ``dk_ckpt`` figures after the diagnostic buffer
-     - The synthesis figure of ``dk_ckpt`` in the README (2,465 cells,
-       +1,467.7 ps, ``make syn-ckpt``) includes the diagnostic request
-       buffer and the fourth requester. Its layout figures were measured
-       before they were added (67 registers) and have not been measured
-       again.
    * - Canceller adaptation in DATA at the reset step
      - With ``CANC_D`` at its reset value, an echo tap pushed off its value
        moved back only 632 LSB in a DATA run at 10G, against 137,000 to

@@ -104,9 +104,10 @@ Built in this release:
   reflection, open, short, high or low impedance, aborted), the `CUT` and
   `TAIL` flags and the distance in centimetres. Flush, rate change, mode
   change and rollback abort a scan, and `DIAG_DONE` is raised in every case.
-  The layout of `dk_diag` is not finished (see `doc/known_issues.rst`).
+  `dk_diag` is placed and routed with positive slack at both corners
+  (`make pnr-diag`, see Layout).
 
-Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair`, of the other two parts of `dk_ffe` and of `dk_diag`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair` and of the other two parts of `dk_ffe`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -489,9 +490,10 @@ The table below lists the units laid out from the RTL of this release
 | `dk_regs` | whole | 13,288 | 1,737.8 | +1,018.6 | +51.0 | +1,508.0 | +20.3 | 0 | 0 | `make pnr-regs` |
 | `dk_echo` | one pair, 8 taps | 36,715 | 4,676.1 | +221.7 | +49.2 | +1,191.0 | +13.9 | 0 | 0 | `make pnr-echo` |
 | `dk_next` | one pair, one 8-tap canceller | 31,125 | 3,851.0 | +239.3 | +65.8 | +1,187.1 | +27.4 | 0 | 0 | `make pnr-next` |
-| `dk_ckpt` | two banks | 2,897 | 7,131.5 | +1,304.9 | +58.6 | +1,693.5 | +7.9 | 0 | 0 | `make pnr-ckpt` |
+| `dk_ckpt` | two banks | 3,415 | 7,192.4 | +1,249.3 | +60.1 | +1,677.9 | +7.8 | 0 | 0 | `make pnr-ckpt` |
 | `dk_super` | whole | 21,048 | 2,030.8 | +121.0 | +67.5 | +1,172.5 | +30.8 | 0 | 0 | `make pnr-super` |
 | `dk_dfe` | one pair, 22 taps | 31,117 | 3,848.7 | +346.9 | +72.5 | +1,272.1 | +31.9 | 0 | 0 | `make pnr-dfe` |
+| `dk_diag` | whole | 12,815 | 1,604.7 | +513.4 | +40.3 | +1,602.6 | +20.6 | 0 | 0 | `make pnr-diag` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
 accumulator.
@@ -504,7 +506,17 @@ at WC. Every input has a 20 ps minimum delay against the ideal clock, so the
 hold repair must make up each register's clock latency. On the square core
 of the earlier run the latency came to 342 ps, and the repair stopped at the
 flow's buffer limit with -91.2 ps left. The unit's pins lie along 42 um of
-one edge, which the floorplan of the whole block must allow.
+one edge, which the floorplan of the whole block must allow. The present
+layout includes the diagnostic request buffer and the fourth requester.
+
+`dk_diag` takes most of its 1,377 registers straight from its ports (the
+register sets, `GA`, the mode and the bus answers), and 633 of them must be
+held for the whole clock latency of about 160 ps at WC. This needs 2,523
+hold buffers, just over the 20 % of the cell count that the flow's repair
+after the clock tree may insert. The flow stopped there with -10.4 ps left,
+so for this unit the repair runs in a hook after the clock tree with a limit
+of 40 % (`syn/pnr/cts_repair.tcl`). The layout took 65 minutes on one core
+of a loaded machine with a peak of 3.5 GB.
 
 The `dk_super` layout was made from the RTL before a flush cycle ended the
 export (one condition in `dk_export` and one term of the export freeze in
@@ -523,13 +535,14 @@ first iteration of detailed routing at 80 % with 5,717 violations, because
 it could not finish before the landing. Its synthesis figures
 are in the table above.
 
-`dk_super` has not been laid out again from the RTL in which a flush cycle
-ends the export, and the parts `dk_ffe_filt` and `dk_ffe_adjoint`,
-`dk_diag`, and `dk_ckpt` and `dk_regs` with their diagnostic ports have
-not been laid out. These machines run one layout beside a full-size
-synthesis, and the precoder pair ran first. `make gl-reset-<unit>` passed on
-the synthesized netlists of the three parts of `dk_ffe`, of `dk_diag`, of
-`dk_ckpt` and `dk_regs` with the diagnostics and of `dk_super`.
+`dk_ckpt` and `dk_diag` are laid out from the RTL with the cable
+diagnostics, and `make gl-reset-ckpt` and `make gl-reset-diag` passed on
+their routed netlists. `dk_super` has not been laid out again from the RTL
+in which a flush cycle ends the export, and the parts `dk_ffe_filt` and
+`dk_ffe_adjoint` and `dk_regs` with its diagnostic registers have not been
+laid out. `make gl-reset-<unit>` passed on the synthesized netlists of the
+three parts of `dk_ffe`, of `dk_regs` with the diagnostics and of
+`dk_super`.
 
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
