@@ -313,12 +313,19 @@ def main():
         print(line)
     if seed_figures:
         print()
-        print("Over the data seeds (make target, test, figure, worst, mean, seeds)")
+        print("Over the data seeds (make target, test, figure, worst, mean, spread, seeds)")
         for (name, key), values in sorted(seed_figures.items()):
-            if key.startswith("snr_pair") or key == "symbol_errors":
-                worst = max(values) if key == "symbol_errors" else min(values)
-                mean = sum(values) / len(values)
-                print(f"  {args.target:<10} {name} {key} {worst:.2f} {mean:.2f} {len(values)}")
+            if key == "symbol_errors":
+                worst = max(values)
+            elif key.startswith("snr_pair"):
+                worst = min(values)
+            elif key.startswith("snr_gap_pair"):
+                worst = max(values, key=abs)
+            else:
+                continue
+            mean = sum(values) / len(values)
+            spread = max(values) - min(values)
+            print(f"  {args.target:<10} {name} {key} {worst:.2f} {mean:.2f} {spread:.2f} {len(values)}")
 
     print()
     print(f"{xfail} known failures")
