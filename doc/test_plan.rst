@@ -98,7 +98,8 @@ carry the 45 dB residual check with adapted coefficients. The other twenty
 ``adapt_<length>m_<rate>`` tests run in ``make test-long`` at the length of
 ``make test``. Every noise-free case also runs there on five data seeds with
 DATA four times as long, against the NumPy model's mean over its own five
-seeds, and the runner reports the worst and the mean of the design's seeds.
+seeds, and the runner reports the worst, the mean and the spread of the
+design's seeds for the SNR and for its gap to the reference.
 The SNR target on every channel model is still measured in ``make test`` by
 the ``data_*`` tests, and the burst, divergence and latency targets by their
 own tests.
@@ -200,7 +201,8 @@ own tests.
        ``ADAPT_CTRL`` (the enables, ``SCHED_EN``, ``PRESET_EN``, and
        ``FFE_PC`` where the preset file says so) and the preset of the
        channel's class over the coefficient window, read back. Checks: TDFE
-       seen, one export, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 0,
+       seen, one export, ``GUARD_FAIL_CNT``, ``RESTART_CNT`` and
+       ``GUARD_STATUS`` 0,
        ``GUARD_GAIN_MEAS`` of every pair inside the ``GUARD_GAIN`` limits at
        the end of TRAIN, and no symbol errors on noise-free channels. The slicer SNR is taken over the
        window of the NumPy reference (``dv/py/adapt_model.py``) at the end of
@@ -224,6 +226,17 @@ own tests.
        ``GUARD_STATUS`` counts every restart, and at the stop it holds
        ``RESTARTS`` equal to ``RESTART_LIMIT`` and ``MAIN_FAIL`` set for
        every pair whose main tap, read from the FFE taps, is not tap 6.
+   * - ``adapt_guard_collapse`` (``make test-long``)
+     - The collapsed set of the guard study on the 100 m 10G channel: the
+       cursor-only start with ``FFE_START`` 5, ``EXPORT_DWELL`` 0x800 and no
+       training limit, every other register at reset. The NumPy model
+       reaches the trigger with the FFE collapsed about 109,000 strobes into
+       TRAIN and rejects it by GAIN on every pair. The first restart must
+       come within 218,000 TRAIN strobes, with no export word before it and
+       none at the partner, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 1, the
+       phase in TSET, ``GAIN_FAIL`` set in ``GUARD_STATUS``, and a
+       ``GAIN_FAIL`` bit set on exactly the pairs whose ``GUARD_GAIN_MEAS``
+       lies outside the ``GUARD_GAIN`` limits.
    * - ``adapt_train_limit``
      - ``TRAIN_LIMIT`` 40 on a correct preset: every attempt restarts on the
        limit, exactly ``T_SETTLE + TRAIN_LIMIT * 256`` strobes after the one

@@ -724,6 +724,85 @@ TB_TEST(adapt_guard_late) {
   check_after_full_retrain(b, t, log, true, trial_bound);
 }
 
+// FFE_START 5 from the cursor-only start on the 100 m 10G channel collapses
+// the FFE while the DFE takes over, and with EXPORT_DWELL 0x800 and no
+// training limit the TRAIN MSE reaches the trigger with the FFE collapsed.
+// The NumPy model rejects its first trigger about 109,000 strobes into TRAIN
+// by the GAIN rule on every pair, so TRAIN is given twice that. The GAIN rule
+// must reject the set, and no word may leave before the rejection.
+TB_TEST(adapt_guard_collapse) {
+  const AdaptRef ref = load_adapt_ref(b);
+  const CaseFile c = load_case(b, 100, k10G);
+  const AdaptCaseRef& entry = ref.find(b, 100, "10g", false, false);
+  bring_up(b, k10G);
+  use_channel(b, c, false);
+
+  // FFE_START 5, short dwell, no training limit
+  const uint32_t ffe_step = (b.read(DK_REG_FFE_STEP) & ~0x1Fu) | 5u;
+  b.write(DK_REG_FFE_STEP, ffe_step);
+  b.write(DK_REG_COMMIT, 1);
+  b.run(8);
+  b.expect_read(DK_REG_FFE_STEP_LIVE, ffe_step, "FFE_STEP_LIVE after the commit");
+  b.write(DK_REG_EXPORT_DWELL, 0x800);
+  b.write(train_reg::kSchedTrain, 0);
+  const uint32_t limits = b.read(train_reg::kGuardGain);
+  const int64_t gain_min = limits & 0xFFF;
+  const int64_t gain_max = (limits >> 16) & 0xFFF;
+  b.check(b.read(train_reg::kGuardCtrl) & reg::kGuardGainEn, "GAIN_EN clear at reset");
+
+  b.write(DK_REG_ADAPT_CTRL, kAdaptAll);
+  b.load_taps(c.thp);
+  b.load_wait();
+  b.tx_live_taps = c.thp;
+  b.tx_check = true;
+  RestartLog log;
+  log_restarts(b, log);
+
+  b.partner.set_mode(PartnerMode::kSilent);
+  b.set_mode(kQuiet);
+  b.run_strobes(static_cast<uint64_t>(entry.quiet));
+  b.check(super_phase(b) == DK_PHASE_QCAN, "schedule not in QCAN at the end of QUIET");
+
+  // TRAIN up to the first restart
+  b.write(DK_REG_IRQ_STATUS, 0xFFFFFFFF);
+  b.write(DK_REG_IRQ_ENABLE, train_reg::kIrqRestart);
+  b.partner.set_mode(PartnerMode::kPam2);
+  b.set_mode(kTrain);
+  const uint64_t train_first = b.strobes;
+  const uint64_t bound = 218000;
+  while (log.restarts.empty()) {
+    b.check(log.export_cycle < 0, "export word on the port at cycle " + std::to_string(log.export_cycle) +
+                                      " before any rejection");
+    b.check(b.strobes - train_first < bound, "no restart within " + std::to_string(bound) + " TRAIN strobes");
+    b.run_strobes(32);
+  }
+  b.figure("reject_strobe", static_cast<double>(log.restarts.front() - train_first), "strobes");
+
+  // the rejection: GAIN on the collapsed pairs
+  const uint32_t status = super_status(b);
+  const uint32_t guard_status = b.read(train_reg::kGuardStatus);
+  const uint32_t gain_fails = guard_status & train_reg::kGainFailMask;
+  b.figure("guard_status", guard_status, "");
+  b.figure("guard_fail_cnt", read_counter(b, train_reg::kGuardFailCnt), "");
+  b.check(read_counter(b, train_reg::kGuardFailCnt) == 1, "the first restart is not a guard rejection");
+  b.check(read_counter(b, train_reg::kRestartCnt) == 1, "RESTART_CNT is not 1 at the first restart");
+  b.check((status & DK_SUPER_STATUS_PHASE_MASK) == DK_PHASE_TSET,
+          "phase " + std::to_string(status & DK_SUPER_STATUS_PHASE_MASK) + " after the rejection, TSET expected");
+  b.check(!(status & (DK_SUPER_STATUS_DONE | DK_SUPER_STATUS_ACTIVE)), "SUPER_STATUS shows an export");
+  b.check(gain_fails != 0, "GUARD_STATUS names no GAIN failure, so the rejected set was not collapsed");
+  for (int p = 0; p < kPairs; ++p) {
+    const int64_t gain = static_cast<int32_t>(b.read(reg::pair_base(p) + train_reg::kGainMeas));
+    const bool outside = gain < gain_min || gain > gain_max;
+    b.figure("guard_gain_pair" + std::to_string(p), static_cast<double>(gain), "1/128 level");
+    b.check(outside == bool(gain_fails & (1u << p)), "pair " + std::to_string(p) + " GUARD_GAIN_MEAS " + std::to_string(gain) +
+                                                         (outside ? " outside" : " inside") + " the GAIN limits with GAIN_FAIL bit " +
+                                                         std::to_string((gain_fails >> p) & 1u));
+  }
+  b.run_strobes(64);
+  b.check(log.export_cycle < 0, "export word on the port at cycle " + std::to_string(log.export_cycle));
+  b.check(b.exports.words() == 0, "the partner received export words");
+}
+
 // TRAIN_LIMIT is programmed to 40 (10,240 strobes), because from its reset
 // value a correct preset exports before the limit. At 40 every trial ends
 // 2,048 strobes into TADP, long before an export is possible, so each trial

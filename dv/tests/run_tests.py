@@ -142,6 +142,7 @@ def test_list(long_run=False):
                         short=noise != "")
     # export guard on the one-symbol-late lock, and the training limit
     add("adapt_guard_late", seed=15, timeout=1200)
+    add("adapt_guard_collapse", seed=15, timeout=1200, long_only=True)
     add("adapt_train_limit", seed=15)
     add("adapt_train_limit_ap", build="ap", seed=15)
     for name in ("adapt_impulse", "adapt_dfe_boundary", "adapt_rate_change"):
