@@ -228,10 +228,14 @@ own tests.
        every pair whose main tap, read from the FFE taps, is not tap 6.
    * - ``adapt_guard_collapse`` (``make test-long``)
      - The collapsed set of the guard study on the 100 m 10G channel: the
-       cursor-only start with ``FFE_START`` 5, ``EXPORT_DWELL`` 0x800 and no
-       training limit, every other register at reset. The NumPy model
+       cursor-only start with ``FFE_STEP`` 0x00050B05 (``FFE_START`` 5),
+       ``SCHED_HOLD`` 0x10000040 (``ANNEAL`` 4096), ``EXPORT_DWELL`` 0x800
+       and no training limit, every other register at reset. The NumPy model
        reaches the trigger with the FFE collapsed about 109,000 strobes into
-       TRAIN and rejects it by GAIN on every pair. The first restart must
+       TRAIN and rejects it by GAIN on every pair (``make study-train`` with
+       ``--cand collapse --chan 100:10g:full --seeds 1 --train 270000
+       --set gain_en=1 main_en=1 b1_en=1 restart_limit=3``, which rejects
+       at TRAIN vector 108,897). The first restart must
        come within 218,000 TRAIN strobes, with no export word before it and
        none at the partner, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 1, the
        phase in TSET, ``GAIN_FAIL`` set in ``GUARD_STATUS``, and a

@@ -737,12 +737,15 @@ TB_TEST(adapt_guard_collapse) {
   bring_up(b, k10G);
   use_channel(b, c, false);
 
-  // FFE_START 5, short dwell, no training limit
-  const uint32_t ffe_step = (b.read(DK_REG_FFE_STEP) & ~0x1Fu) | 5u;
+  // The schedule of the study is written whole, FFE_START 5, FFE_FLOOR 11,
+  // DFE_SHIFT 5 and ANNEAL 4096, so that a later change of the reset
+  // values leaves the case where the study found it.
+  const uint32_t ffe_step = 0x00050B05;
   b.write(DK_REG_FFE_STEP, ffe_step);
   b.write(DK_REG_COMMIT, 1);
   b.run(8);
   b.expect_read(DK_REG_FFE_STEP_LIVE, ffe_step, "FFE_STEP_LIVE after the commit");
+  b.write(DK_REG_SCHED_HOLD, 0x10000040);
   b.write(DK_REG_EXPORT_DWELL, 0x800);
   b.write(train_reg::kSchedTrain, 0);
   const uint32_t limits = b.read(train_reg::kGuardGain);
