@@ -143,6 +143,7 @@ def test_list(long_run=False):
                         short=noise != "")
     # export guard on the one-symbol-late lock, and the training limit
     add("adapt_guard_late", seed=15, timeout=1200)
+    add("adapt_guard_collapse", seed=15, timeout=1200, long_only=True)
     add("adapt_train_limit", seed=15)
     add("adapt_train_limit_ap", build="ap", seed=15)
     for name in ("adapt_impulse", "adapt_dfe_boundary", "adapt_rate_change"):
@@ -314,12 +315,19 @@ def main():
         print(line)
     if seed_figures:
         print()
-        print("Over the data seeds (make target, test, figure, worst, mean, seeds)")
+        print("Over the data seeds (make target, test, figure, worst, mean, spread, seeds)")
         for (name, key), values in sorted(seed_figures.items()):
-            if key.startswith("snr_pair") or key == "symbol_errors":
-                worst = max(values) if key == "symbol_errors" else min(values)
-                mean = sum(values) / len(values)
-                print(f"  {args.target:<10} {name} {key} {worst:.2f} {mean:.2f} {len(values)}")
+            if key == "symbol_errors":
+                worst = max(values)
+            elif key.startswith("snr_pair"):
+                worst = min(values)
+            elif key.startswith("snr_gap_pair"):
+                worst = max(values, key=abs)
+            else:
+                continue
+            mean = sum(values) / len(values)
+            spread = max(values) - min(values)
+            print(f"  {args.target:<10} {name} {key} {worst:.2f} {mean:.2f} {spread:.2f} {len(values)}")
 
     print()
     print(f"{xfail} known failures")
