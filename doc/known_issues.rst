@@ -75,10 +75,11 @@ list is the authority, and this section groups its entries.
        (the phase word of pair 3 moved 131 codes against a bound of 128) and
        has not been run again with the present hold.
    * - ``adapt_55m_10g`` (``make test-long``)
-     - Each of the five data seeds has pair 1 0.50 to 0.54 dB above the
-       NumPy mean of its own five seeds (43.77 to 43.81 against 43.27 dB).
-       One NumPy seed ends at 41.48 dB on that pair, while the design's seeds
-       span less than 0.1 dB. The run of ``make test`` length passes.
+     - On the design, data seeds 1, 3 and 5 have pair 1 0.51 to 0.56 dB
+       above the NumPy mean of its own five seeds (43.78 to 43.83 against
+       43.27 dB), and seeds 2 and 4 pass at 0.49 and 0.50 dB. One NumPy seed
+       ends at 41.48 dB on that pair, while the design's five seeds span
+       0.07 dB. The run of ``make test`` length passes.
    * - ``train_slave_freq_10g``, ``train_slave_freq_2g5``
      - Training from reset with the preset start as a timing slave with a
        lasting 20 ppm, far beyond the residual error budget of the Interface
@@ -129,11 +130,8 @@ weaknesses found by probes and by reasoning.
        diagnostic test runs one noisy seed.
    * - Adaptive SNR with a data seed
      - ``make test`` runs each adaptive case on one data seed. The five-seed
-       runs of ``make test-long`` were run on the bit-exact model standing in
-       for the design (every noise-free case of both builds, with one export
-       guard judgment each and no rejection), and on the design only for
-       data seed 5 of the 100 m 10G channel, which exports at TRAIN vector
-       37,962 with no guard failure.
+       runs of ``make test-long`` cover the noise-free cases only, so the
+       noisy cases have been run on one seed.
    * - DFE false lock
      - The DFE of section 12.5 learns only from its own decisions. With a
        large first post-cursor (``b1`` of 1.5) the eye starts closed, lock
@@ -157,7 +155,15 @@ weaknesses found by probes and by reasoning.
        0.02), so the MSE trigger alone can export a meaningless set. The
        export guard of section 13.4 rejects it with the GAIN rule enabled
        (the reset value). With every rule disabled the trigger exports it
-       as before.
+       as before. On the design ``adapt_guard_collapse`` (``make
+       test-long``) reaches this state 107,125 strobes into TRAIN, and GAIN
+       rejects it on every pair. A copy of that test with ``GAIN_EN``
+       cleared failed by its bound of 218,000 strobes without a trigger, not
+       by an export. The extra register write probably moves the run onto
+       another path, as the trigger came 90,785 and 107,125 strobes into
+       TRAIN in two versions of the test that differ by one register write
+       of the reset value. The test has thus not been shown to catch an export of
+       the collapsed set, and it runs one seed.
    * - Gain block and the attempt
      - The gain block of the GAIN rule is aligned neither with the training
        attempt nor with the dwell. A restart does not empty it, so the first
@@ -166,7 +172,9 @@ weaknesses found by probes and by reasoning.
        block, the last complete block can begin before the dwell. With the
        reset schedule at least two blocks complete in an attempt before its
        first trigger, and no judgment of the five-seed runs of the bit-exact
-       model came near a limit (1,109 to 1,219 against 864 and 1,440). A
+       model came near a limit (1,109 to 1,219 against 864 and 1,440). In the
+       five-seed runs of the design the measure at the end of TRAIN lay
+       from 1,110 to 1,184. A
        schedule that the host shortens (``FFE_HOLD``, ``ANNEAL``,
        ``EXPORT_DWELL``) can judge a set by a block of the attempt before it.
    * - Timing hold in TRAIN
@@ -214,12 +222,19 @@ weaknesses found by probes and by reasoning.
        55 m 10G channel exports with ``b1`` inside the window and ends at
        39.6 to 41.1 dB instead of 43.8 to 44.6 dB.
    * - Five-seed runs of the adaptive tests
-     - ``make test-long`` runs every noise-free adaptive case over five data
-       seeds against the five-seed NumPy reference. It was run on the
-       bit-exact model standing in for the design, before the review fixes
-       of the Design Review, section 8 (first FFE step, TDFE only with
-       presets, B1 arming, the longer gain block, the timing hold), and not
-       on the design. ``make test`` runs one seed per case on the design.
+     - Every noise-free adaptive case of both builds was run on the design
+       over the five data seeds of ``make test-long``, each seed alone, at
+       the present register reset values (``FFE_START`` 8, ``ANNEAL`` 4,096,
+       README). All 75 runs
+       exported at the first trigger with no guard failure, so the guard
+       rejected no correct set. 14 cases pass on every seed, and
+       ``adapt_55m_10g`` fails on three seeds (Failing tests). A seed that
+       fails stops at the SNR check, so its symbol errors are not counted.
+       The largest spread of one pair over the seeds is 0.19 dB on the
+       design, against 2.41 and 2.54 dB of the NumPy model at 55 m and 30 m
+       10G. The testbench draws its data from its own generator, so data
+       seed 4 of the design is not the stimulus of NumPy seed 4. The noisy
+       cases were not run over five seeds.
    * - Seed spread at 30 m and 55 m 10G
      - In the NumPy model at the register reset values, the five data seeds
        of the noise-free 30 m and 55 m 10G cases spread by 2.54 and 2.41 dB

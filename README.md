@@ -218,11 +218,12 @@ value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
 | Same, 100 m 10G with AWGN (`adapt_100m_10g_noisy`) | 28.82 to 30.85 dB, gap -0.15 to +0.03 dB (146 symbol errors, as the case is designed for about 30 dB) | within 0.5 dB | `make test` |
 | Same, 55 m 5G, noise-free and AWGN (`adapt_55m_5g`) | 45.97 to 47.49 dB, gap -0.14 to -0.04 dB, no symbol errors | within 0.5 dB | `make test` |
 | Same, 30 m 2.5G, noise-free and AWGN (`adapt_30m_2g5`) | 50.56 to 51.18 dB, gap -0.28 to -0.02 dB, no symbol errors | within 0.5 dB | `make test` |
-| Five data seeds per noise-free case, every length and rate (`make test-long`) | run on the bit-exact model only, before the review fixes of the Design Review, section 8: worst pair at 100 m 10G 31.92 dB (mean 31.95 dB), 100 m 5G ap 40.45 dB (40.49 dB), 30 m 2.5G 50.86 dB; the design was not run over five seeds (Known Issues) | within 0.5 dB | `make test-long` |
+| Five data seeds per noise-free case, every length and rate of both builds, on the design (`make test-long`) | 14 of 15 cases pass on every seed; `adapt_55m_10g` fails on seeds 1, 3 and 5 with pair 1 0.51 to 0.56 dB above the NumPy mean of its five seeds; largest spread of one pair over the seeds 0.19 dB; no guard failure (table below) | within 0.5 dB | `make test-long` |
 | Steady-state SNR estimate, every adaptive test above | standard deviation at most 0.04 dB, drift when the older half of the window is dropped at most 0.12 dB | under 0.1 dB | `make test` |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 10G (`adapt_100m_10g`) | 50.9 to 53.3 dB | at least 45 dB | `make test` |
 | Same, with impulse bursts during training (`adapt_impulse`) | 57.3 to 59.3 dB, SNR gap -0.22 dB or better | at least 45 dB | `make test` |
 | Wrong lock (one-symbol-late preset, 55 m 10G) rejected by the export guard (`adapt_guard_late`) | no export, 3 restarts, then the full-retrain request; FFE main tap 7, `b1` 0.95 to 0.97; `GUARD_STATUS` 0x000300F0 (MAIN on every pair, 3 restarts) | never exported | `make test` |
+| Collapsed FFE (cursor-only start, `FFE_START` 5, 100 m 10G) rejected by the export guard (`adapt_guard_collapse`) | first trigger 107,125 strobes into TRAIN rejected by GAIN on every pair, `GUARD_GAIN_MEAS` -1 to 0, `GUARD_STATUS` 0x0001000F, no export | never exported | `make test-long` |
 | Training limit restarts and stop (`adapt_train_limit`, full and ap) | 3 restarts at exactly `T_SETTLE + 256 * TRAIN_LIMIT` strobes apart, then the full-retrain request | as the Interface Specification, section 13.5 | `make test` |
 | Timing loop together with adaptation, 30 m 10G (`adapt_timing`) | 48.13 to 48.39 dB, gap -0.80 to -0.55 dB at the settled phase | within 0.5 dB | `make test` (known failure) |
 | Canceller tracking time constant in DATA at the reset `CANC_D` 13 (`canc_track_rate_10g`, `canc_track_rate_5g_ap`) | 596,000 to 653,000 symbols at 10G, 834,000 to 911,000 at 5G ap | within 25 % of the Interface Specification, section 12.4 | `make test` |
@@ -248,6 +249,35 @@ The table below gives the same adaptive measurements in the ap build.
 | Same, 100 m 2.5G, noise-free and AWGN (`adapt_100m_2g5_ap`) | 43.90 to 45.41 dB, gap -0.21 to +0.01 dB, no symbol errors | within 0.5 dB, no errors | `make test` |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 5G and 2.5G | 55.3 to 58.2 dB | at least 45 dB | `make test` |
 | Same, with impulse bursts during training (`adapt_impulse_ap`) | 55.4 to 58.3 dB | at least 45 dB | `make test` |
+
+The table below gives every noise-free adaptive case of both builds over
+data seeds 1 to 5 on the design, measured by `make test-long` on 22 December
+2026 with the RTL of commit a4f4075 and the testbench of commit 1fd1aa8. Each
+seed was run alone through the runner of `make test-long`. The four values
+of a cell are pairs 0 to 3. The gap is taken to the NumPy model's mean over
+its own five seeds, and the spread is the largest difference between two
+seeds on one pair. Every seed exported at the first trigger (TRAIN vector
+37,962 at 10G and 5G ap, 37,925 at 5G full and 2.5G ap, 37,888 at 2.5G full)
+with `GUARD_STATUS`, `GUARD_FAIL_CNT` and `RESTART_CNT` at 0 and
+`GUARD_GAIN_MEAS` from 1,110 to 1,184. The 75 runs took 101 CPU minutes.
+
+| Case | Seeds passed | Lowest SNR (dB) | Mean SNR (dB) | Largest gap (dB) | Mean gap (dB) | Spread (dB) |
+|------|--------------|-----------------|---------------|------------------|---------------|-------------|
+| `adapt_30m_10g` | 5 of 5 | 48.86 48.63 48.99 48.62 | 48.94 48.68 49.04 48.64 | -0.19 +0.38 -0.17 -0.14 | -0.11 +0.34 -0.12 -0.12 | 0.18 |
+| `adapt_55m_10g` | 2 of 5 | 44.27 43.76 44.56 43.70 | 44.29 43.79 44.59 43.73 | -0.18 +0.56 -0.14 +0.08 | -0.16 +0.52 -0.11 +0.02 | 0.09 |
+| `adapt_100m_10g` | 5 of 5 | 33.73 32.34 33.98 31.88 | 33.75 32.39 34.11 31.95 | -0.14 -0.18 -0.26 -0.15 | -0.12 -0.13 -0.13 -0.08 | 0.19 |
+| `adapt_30m_5g` | 5 of 5 | 50.01 49.90 50.14 49.81 | 50.10 49.96 50.18 49.93 | -0.22 -0.15 -0.19 -0.24 | -0.13 -0.09 -0.15 -0.12 | 0.18 |
+| `adapt_55m_5g` | 5 of 5 | 47.53 47.11 47.54 47.07 | 47.54 47.17 47.60 47.11 | -0.10 -0.18 -0.11 -0.18 | -0.09 -0.12 -0.05 -0.14 | 0.13 |
+| `adapt_100m_5g` | 5 of 5 | 41.35 40.64 41.63 40.52 | 41.37 40.66 41.70 40.59 | -0.14 -0.10 -0.23 -0.18 | -0.12 -0.08 -0.16 -0.11 | 0.12 |
+| `adapt_30m_2g5` | 5 of 5 | 51.01 50.87 51.05 50.78 | 51.07 50.93 51.09 50.88 | -0.25 -0.28 -0.29 -0.34 | -0.19 -0.22 -0.25 -0.24 | 0.15 |
+| `adapt_55m_2g5` | 5 of 5 | 48.99 48.83 49.18 48.80 | 49.07 48.86 49.20 48.82 | -0.31 -0.20 -0.24 -0.17 | -0.23 -0.17 -0.22 -0.15 | 0.15 |
+| `adapt_100m_2g5` | 5 of 5 | 45.20 44.73 45.47 44.67 | 45.23 44.77 45.49 44.71 | -0.12 -0.13 -0.12 -0.19 | -0.09 -0.09 -0.10 -0.15 | 0.07 |
+| `adapt_30m_5g_ap` | 5 of 5 | 50.06 49.93 50.16 49.85 | 50.12 49.99 50.23 49.95 | -0.18 -0.15 -0.19 -0.20 | -0.12 -0.09 -0.12 -0.10 | 0.18 |
+| `adapt_55m_5g_ap` | 5 of 5 | 47.36 47.01 47.48 46.99 | 47.43 47.06 47.56 47.04 | -0.16 -0.19 -0.18 -0.15 | -0.09 -0.14 -0.10 -0.10 | 0.15 |
+| `adapt_100m_5g_ap` | 5 of 5 | 41.23 40.50 41.58 40.47 | 41.27 40.54 41.60 40.50 | -0.15 -0.18 -0.09 -0.09 | -0.11 -0.14 -0.07 -0.06 | 0.10 |
+| `adapt_30m_2g5_ap` | 5 of 5 | 50.92 50.78 51.03 50.78 | 50.99 50.87 51.09 50.82 | -0.28 -0.32 -0.26 -0.30 | -0.21 -0.23 -0.20 -0.26 | 0.17 |
+| `adapt_55m_2g5_ap` | 5 of 5 | 48.98 48.75 49.14 48.76 | 49.03 48.80 49.20 48.78 | -0.24 -0.22 -0.21 -0.17 | -0.19 -0.17 -0.15 -0.15 | 0.12 |
+| `adapt_100m_2g5_ap` | 5 of 5 | 45.03 44.57 45.33 44.54 | 45.10 44.62 45.40 44.60 | -0.22 -0.18 -0.20 -0.17 | -0.15 -0.13 -0.13 -0.11 | 0.14 |
 
 
 The table below lists synthesis and slow-corner timing at 2.5 ns, full
