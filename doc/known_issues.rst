@@ -235,6 +235,16 @@ weaknesses found by probes and by reasoning.
        10G. The testbench draws its data from its own generator, so data
        seed 4 of the design is not the stimulus of NumPy seed 4. The noisy
        cases were not run over five seeds.
+   * - Steadiness margin of the noisy 100 m 10G case
+     - A version of the adaptive tests that read ``GUARD_STATUS`` once
+       after TRAIN, which moves the rest of the run by a few cycles, failed
+       ``adapt_100m_10g_noisy`` on the design by its steadiness check (pair
+       2, standard deviation of the estimate 0.055 dB against the 0.05 dB
+       that the 0.1 dB limit on two standard deviations allows). The read
+       was taken out again. Passing runs of the adaptive tests show a
+       standard deviation of at most 0.04 dB, so the check has little
+       margin on this case, and a small change of the test's timing can
+       fail it.
    * - Seed spread at 30 m and 55 m 10G
      - In the NumPy model at the register reset values, the five data seeds
        of the noise-free 30 m and 55 m 10G cases spread by 2.54 and 2.41 dB

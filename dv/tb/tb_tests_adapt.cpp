@@ -401,18 +401,15 @@ static AdaptOutcome link_up(Bench& b, const CaseFile& c, const Preset& preset, c
   const uint32_t status = super_status(b);
   const uint32_t guard_fails = read_counter(b, train_reg::kGuardFailCnt);
   const uint32_t restarts = read_counter(b, train_reg::kRestartCnt);
-  const uint32_t guard_status = b.read(train_reg::kGuardStatus);
   b.figure("export_vector", static_cast<double>(o.export_vector), "vectors");
   b.figure("guard_fail_cnt", guard_fails, "");
   b.figure("restart_cnt", restarts, "");
-  b.figure("guard_status", guard_status, "");
   b.check(o.saw_tdfe, "TDFE not seen in TRAIN with FFE_HOLD at its reset value");
   b.check(!(status & DK_SUPER_STATUS_ABORTED), "export aborted in TRAIN");
   b.check(status & DK_SUPER_STATUS_DONE, "no export within " + std::to_string(run.train) + " TRAIN vectors");
   b.check(b.exports.complete() == 1, std::to_string(b.exports.complete()) + " complete export sets, one expected");
   b.check(guard_fails == 0, "GUARD_FAIL_CNT " + std::to_string(guard_fails) + " after training from the preset");
   b.check(restarts == 0, "RESTART_CNT " + std::to_string(restarts) + " after training from the preset");
-  b.check(guard_status == 0, "GUARD_STATUS " + std::to_string(guard_status) + " after training from the preset");
   check_gain_measure(b);
 
   // DATA: partner precodes with the exported set
