@@ -226,7 +226,9 @@ weaknesses found by probes and by reasoning.
        ``adapt_100m_10g_noisy`` on the design by its steadiness check (pair
        2, standard deviation of the estimate 0.055 dB against the 0.05 dB
        that the 0.1 dB limit on two standard deviations allows). The read
-       was taken out again. Passing runs of the adaptive tests show a
+       now follows the DATA window, which leaves the cycles up to the end of
+       the window as they were, and the case passes (standard deviation
+       0.04 dB on every pair). Passing runs of the adaptive tests show a
        standard deviation of at most 0.04 dB, so the check has little
        margin on this case, and a small change of the test's timing can
        fail it.

@@ -212,7 +212,8 @@ own tests.
        ``ADAPT_CTRL`` (the enables, ``SCHED_EN``, ``PRESET_EN``, and
        ``FFE_PC`` where the preset file says so) and the preset of the
        channel's class over the coefficient window, read back. Checks: TDFE
-       seen, one export, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 0,
+       seen, one export, ``GUARD_FAIL_CNT`` and ``RESTART_CNT`` 0 at the
+       end of TRAIN and ``GUARD_STATUS`` 0 after the DATA window,
        ``GUARD_GAIN_MEAS`` of every pair inside the ``GUARD_GAIN`` limits at
        the end of TRAIN, and no symbol errors on noise-free channels. The slicer SNR is taken over the
        window of the NumPy reference (``dv/py/adapt_model.py``) at the end of

@@ -283,8 +283,9 @@ The table below gives every noise-free adaptive case of both builds over
 data seeds 1 to 5 on the design, measured by `make test-long` on 22 December
 2026 with the RTL of commit a4f4075 and the testbench of commit 1fd1aa8. Each
 seed was run alone through the runner of `make test-long`. That testbench
-read `GUARD_STATUS` once after TRAIN, which the present one does not, so a
-run of the present tree can differ by a few hundredths of a dB. The four values
+read `GUARD_STATUS` once after TRAIN, where the present one reads it after
+the DATA window, so a run of the present tree can differ by a few hundredths
+of a dB. The four values
 of a cell are pairs 0 to 3. The gap is taken to the NumPy model's mean over
 its own five seeds, and the spread is the largest difference between two
 seeds on one pair. Every seed exported at the first trigger (TRAIN vector
