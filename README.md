@@ -532,17 +532,29 @@ routing runs were stopped from outside, the last at 3,487 violations after
 its first repair pass, with no flow error. A third run on the RTL of release
 1.0 (`make pnr-thp_pair`), on a fully loaded machine, was stopped in the
 first iteration of detailed routing at 80 % with 5,717 violations, because
-it could not finish before the landing. Its synthesis figures
-are in the table above.
+it could not finish before the landing. A fourth run on the same RTL was
+stopped by the out-of-memory killer 16 minutes into detailed routing, at
+30 % of the first iteration with 2,030 violations and 6.8 GB. A fifth run
+resumed from the global route with 4 threads on a shared machine. Its
+violations went from 10,170 after the first iteration to 1,467, 1,246, 31
+and 2 after the fifth, with a peak of 9.9 GB. When this section was last
+updated, the router was still working on the last 2 in its stubborn-tile
+iterations. Most of the violations were on M2 (end-of-line keep-out,
+shorts and spacing), where the placement at 50 % utilization leaves little
+room for pin access. Its synthesis figures are in the table above.
 
 `dk_ckpt` and `dk_diag` are laid out from the RTL with the cable
 diagnostics, and `make gl-reset-ckpt` and `make gl-reset-diag` passed on
-their routed netlists. `dk_super` has not been laid out again from the RTL
-in which a flush cycle ends the export, and the parts `dk_ffe_filt` and
-`dk_ffe_adjoint` and `dk_regs` with its diagnostic registers have not been
-laid out. `make gl-reset-<unit>` passed on the synthesized netlists of the
-three parts of `dk_ffe`, of `dk_regs` with the diagnostics and of
-`dk_super`.
+their routed netlists. `dk_regs` with its diagnostic registers was placed,
+its clock tree built and globally routed, and its detailed routing was
+stopped from outside after 50 minutes, at 90 % of the first iteration with
+4,107 violations and 6.7 GB, to free the machine for another run.
+`dk_super` has not been laid out again from the RTL in which a flush cycle
+ends the export, and the parts `dk_ffe_filt` and `dk_ffe_adjoint` have not
+been laid out, because the machine held one detailed routing of about
+10 GB beside the other work. `make gl-reset-<unit>` passed on the
+synthesized netlists of the three parts of `dk_ffe`, of `dk_regs` with the
+diagnostics and of `dk_super`.
 
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
