@@ -26,23 +26,24 @@ is not built.
        route, and is not laid out. It would need a further split, for
        example at the lane-sum register of the update. The filter part
        (43,648 cells, +407.1 ps) and the adjoint part (27,913 cells,
-       +768.5 ps) have not been laid out yet, because these machines run one
-       layout beside a full-size synthesis, the precoder pair ran first and
-       the supervisor was next in line. The gate-level test of ``dk_ffe`` therefore
-       ran on the synthesized netlists of its three parts.
-       The layout of ``dk_thp_pair`` (4 taps) has not finished: both of its
-       earlier detailed routing runs were stopped from outside after global
-       routing, and its third run, on the RTL of release 1.0, was stopped
-       in the first iteration of detailed routing at 80 % with 5,717
-       violations, so its gate-level test ran on its synthesized
+       +768.5 ps) have not been laid out yet. Their runs were stopped in
+       synthesis or not reached, because the machine held one detailed
+       routing of about 10 GB beside the other work. The gate-level test of
+       ``dk_ffe`` therefore ran on the synthesized netlists of its three
+       parts.
+       The layout of ``dk_thp_pair`` (4 taps) has not finished. Its fourth
+       run was stopped by the out-of-memory killer in the first iteration
+       of detailed routing at 6.8 GB, and its fifth run, resumed from the
+       global route, reached 2 violations after five iterations at a peak of
+       9.9 GB (README, Layout). Its gate-level test ran on its synthesized
        netlist. ``dk_super`` was laid out from the RTL before a flush cycle
-       ended the export and has not been laid out again, because these
-       machines run one layout beside a full-size synthesis and the precoder
-       pair had not finished.
+       ended the export and has not been laid out again.
        ``dk_regs`` with the diagnostic registers has been synthesized
-       (README) and checked for reset on its synthesized netlist, but not
-       laid out again. ``dk_diag`` and ``dk_ckpt`` with the diagnostic
-       reads are laid out (``make pnr-diag``, ``make pnr-ckpt``).
+       (README) and checked for reset on its synthesized netlist. Its layout
+       was stopped from outside in the first iteration of detailed routing
+       at 90 % with 4,107 violations and 6.7 GB, so its routed figures are
+       those of the earlier RTL. ``dk_diag`` and ``dk_ckpt`` with the
+       diagnostic reads are laid out (``make pnr-diag``, ``make pnr-ckpt``).
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the
@@ -353,10 +354,10 @@ weaknesses found by probes and by reasoning.
        technology mapping, before the shared reducer and the registered
        saturation events. The whole ``dk_thp`` and then ``dk_next`` were run
        again in the full build on the RTL of release 1.0 and gave 916,296
-       cells at +209.4 ps and 608,916 cells at +242.4 ps (README). The run
-       of ``dk_echo`` on the same RTL was not started, because it takes
-       hours and the machine was fully loaded, so its figure is still the
-       older one. The remaining full-build runs were stopped unfinished, so those
+       cells at +209.4 ps and 608,916 cells at +242.4 ps (README). A run of
+       ``dk_echo`` on the RTL with the cable diagnostics was stopped after
+       about two hours in technology mapping to free the machine, so its
+       figure is still the older one. The remaining full-build runs were stopped unfinished, so those
        units have figures from ``make syn-<unit>`` only (README). In the ap
        build, only ``dk_echo``, ``dk_next``, the whole ``dk_thp``,
        ``dk_ckpt``, ``dk_super`` and ``dk_regs`` have figures.

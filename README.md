@@ -289,8 +289,9 @@ coefficients and the carry-save products and before its carry-save wrapper
 became one module shared with `dk_dfe`. Its Yosys step took 1 h 50 min
 with a peak of 3.9 GB. Its figure replaces the one of 917,856 cells at +34 ps. `dk_next`
 was synthesized after it from the same RTL (`make syn-next`, 608,916 cells
-at +242 ps, which replace 606,981 cells at +271 ps). The run of `dk_echo`
-was not started, because it takes hours and the machine was fully loaded,
+at +242 ps, which replace 606,981 cells at +271 ps). A run of `dk_echo`
+on the RTL with the cable diagnostics (`make syn-echo`) was stopped after
+about two hours in technology mapping, to free the machine for another run,
 so its row is still the older figure (see `doc/known_issues.rst`). The `dk_regs`, `dk_ckpt` and `dk_diag` rows come from the
 RTL with the cable diagnostics, whose `dk_super` is that of release 1.0. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
