@@ -350,8 +350,9 @@ coefficients and the carry-save products and before its carry-save wrapper
 became one module shared with `dk_dfe`. Its Yosys step took 1 h 50 min
 with a peak of 3.9 GB. Its figure replaces the one of 917,856 cells at +34 ps. `dk_next`
 was synthesized after it from the same RTL (`make syn-next`, 608,916 cells
-at +242 ps, which replace 606,981 cells at +271 ps). The run of `dk_echo`
-was not started, because it takes hours and the machine was fully loaded,
+at +242 ps, which replace 606,981 cells at +271 ps). A run of `dk_echo`
+on the RTL with the cable diagnostics (`make syn-echo`) was stopped after
+about two hours in technology mapping, to free the machine for another run,
 so its row is still the older figure (see `doc/known_issues.rst`). The `dk_regs`, `dk_ckpt` and `dk_diag` rows come from the
 RTL with the cable diagnostics, whose `dk_super` is that of release 1.0. The earlier `dk_slicer` run gave +303 ps, the
 replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
@@ -600,15 +601,27 @@ routing runs were stopped from outside, the last at 3,487 violations after
 its first repair pass, with no flow error. A third run on the RTL of release
 1.0 (`make pnr-thp_pair`), on a fully loaded machine, was stopped in the
 first iteration of detailed routing at 80 % with 5,717 violations, because
-it could not finish before the landing. Its synthesis figures
-are in the table above.
+it could not finish before the landing. A fourth run on the same RTL was
+stopped by the out-of-memory killer 16 minutes into detailed routing, at
+30 % of the first iteration with 2,030 violations and 6.8 GB. A fifth run
+resumed from the global route with 4 threads on a shared machine. Its
+violations went from 10,170 after the first iteration to 1,467, 1,246, 31
+and 2 after the fifth, with a peak of 9.9 GB. When this section was last
+updated, the router was still working on the last 2 in its stubborn-tile
+iterations. Most of the violations were on M2 (end-of-line keep-out,
+shorts and spacing), where the placement at 50 % utilization leaves little
+room for pin access. Its synthesis figures are in the table above.
 
 `dk_ckpt` and `dk_diag` are laid out from the RTL with the cable
 diagnostics, and `make gl-reset-ckpt` and `make gl-reset-diag` passed on
-their routed netlists. `dk_super` has not been laid out again from the RTL
-in which a flush cycle ends the export, and the five parts of `dk_ffe` and
-`dk_regs` with its diagnostic registers have not been laid out.
-`make gl-reset-<unit>` passed on the synthesized netlists of
+their routed netlists. `dk_regs` with its diagnostic registers was placed,
+its clock tree built and globally routed, and its detailed routing was
+stopped from outside after 50 minutes, at 90 % of the first iteration with
+4,107 violations and 6.7 GB, to free the machine for another run.
+`dk_super` has not been laid out again from the RTL in which a flush cycle
+ends the export, and the five parts of `dk_ffe` have not been laid out,
+because the machine held one detailed routing of about 10 GB beside the
+other work. `make gl-reset-<unit>` passed on the synthesized netlists of
 `dk_ffe_filt` and `dk_ffe_adjoint`, of `dk_regs` with the diagnostics and
 of `dk_super`. It has not been run on `dk_ffe_grad`, `dk_ffe_lms` and the
 present `dk_ffe_coef`.
