@@ -565,8 +565,12 @@ logic with the cell functions of the Liberty files, wraps it in the RTL port
 list and builds the full-build harness, which compares every output with the
 bit-exact model as in `make test`. It runs `data_30m_10g` and
 `ffe_divergence` by default. Both passed with the routed netlists of the
-six units before `dk_diag`. `dk_diag` has since been added to the list, and
-`make gl-top` has not been run with it.
+six units before `dk_diag`. They passed again with the routed netlists of
+`dk_diag` and `dk_ckpt` and the synthesized netlists of the other five,
+whose layouts were not on the machine or not finished, and on the same
+harness `diag_10g_a`, `diag_abort_mode` and `diag_apb_collision` passed as
+well. The harness build took 52 minutes on two shared cores with a peak of
+3.3 GB.
 
 `make gl-unit-<unit>` runs one test of a datapath unit at its layout size in
 a bench of its own (`dv/gl/<unit>`), on its routed netlist, or on its
