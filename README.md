@@ -538,9 +538,14 @@ stopped by the out-of-memory killer 16 minutes into detailed routing, at
 30 % of the first iteration with 2,030 violations and 6.8 GB. A fifth run
 resumed from the global route with 4 threads on a shared machine. Its
 violations went from 10,170 after the first iteration to 1,467, 1,246, 31
-and 2 after the fifth, with a peak of 9.9 GB. When this section was last
-updated, the router was still working on the last 2 in its stubborn-tile
-iterations. Most of the violations were on M2 (end-of-line keep-out,
+and 2 after the fifth, and the stubborn-tile iteration after it ended
+with 0 violations, with a peak of 9.9 GB and 72 minutes from the global
+route to the end of detailed routing. When this section was last updated,
+the flow's final report, which holds the slacks, was still being written,
+so `syn/pnr_report.py` has not been run on this layout and its slack
+figures are not in the table. `make gl-reset-thp_pair` passed on the
+routed netlist, and `make gl-unit-thp_pair` passed on it with 7,628
+vectors and 30,512 code checks without a mismatch. Most of the violations were on M2 (end-of-line keep-out,
 shorts and spacing), where the placement at 50 % utilization leaves little
 room for pin access. Its synthesis figures are in the table above.
 
