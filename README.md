@@ -539,8 +539,8 @@ stopped by the out-of-memory killer 16 minutes into detailed routing, at
 resumed from the global route with 4 threads on a shared machine. Its
 violations went from 10,170 after the first iteration to 1,467, 1,246, 31
 and 2 after the fifth, and the stubborn-tile iteration after it ended
-with 0 violations, with a peak of 9.9 GB and 72 minutes from the global
-route to the end of detailed routing. When this section was last updated,
+with 0 violations, with a peak of 9.9 GB after about 2 h 20 min of
+detailed routing. When this section was last updated,
 the flow's final report, which holds the slacks, was still being written,
 so `syn/pnr_report.py` has not been run on this layout and its slack
 figures are not in the table. `make gl-reset-thp_pair` passed on the
