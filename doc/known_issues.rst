@@ -31,13 +31,11 @@ is not built.
        routing of about 10 GB beside the other work. The gate-level test of
        ``dk_ffe`` therefore ran on the synthesized netlists of its three
        parts.
-       The layout of ``dk_thp_pair`` (4 taps) is routed but not yet read
-       out. Its fourth
+       The layout of ``dk_thp_pair`` (4 taps) passed on its fifth run. Its fourth
        run was stopped by the out-of-memory killer in the first iteration
        of detailed routing at 6.8 GB, and its fifth run, resumed from the
        global route, ended detailed routing with 0 violations at a peak of
-       9.9 GB (README, Layout). Its slack figures had not been read with
-       ``syn/pnr_report.py`` when this list was last updated. Its gate-level
+       9.9 GB and every slack positive (README, Layout). Its gate-level
        tests passed on the routed netlist. ``dk_super`` was laid out from the RTL before a flush cycle
        ended the export and has not been laid out again.
        ``dk_regs`` with the diagnostic registers has been synthesized

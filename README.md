@@ -494,6 +494,7 @@ The table below lists the units laid out from the RTL of this release
 | `dk_ckpt` | two banks | 3,415 | 7,192.4 | +1,249.3 | +60.1 | +1,677.9 | +7.8 | 0 | 0 | `make pnr-ckpt` |
 | `dk_super` | whole | 21,048 | 2,030.8 | +121.0 | +67.5 | +1,172.5 | +30.8 | 0 | 0 | `make pnr-super` |
 | `dk_dfe` | one pair, 22 taps | 31,117 | 3,848.7 | +346.9 | +72.5 | +1,272.1 | +31.9 | 0 | 0 | `make pnr-dfe` |
+| `dk_thp_pair` | one pair, 4 taps | 35,146 | 4,084.8 | +95.3 | +60.3 | +1,237.2 | +25.0 | 0 | 0 | `make pnr-thp_pair` |
 | `dk_diag` | whole | 12,815 | 1,604.7 | +513.4 | +40.3 | +1,602.6 | +20.6 | 0 | 0 | `make pnr-diag` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
@@ -527,7 +528,7 @@ because its 4,105 ports need the perimeter of a core at 10 % utilization.
 The routed `dk_regs` predates the split of the `ID` value into its fields,
 which gives the same constant.
 
-The layout of `dk_thp_pair` (4 taps) did not finish. It was placed, its
+The layout of `dk_thp_pair` (4 taps) took five runs. It was placed, its
 clock tree built and globally routed, and both of its earlier detailed
 routing runs were stopped from outside, the last at 3,487 violations after
 its first repair pass, with no flow error. A third run on the RTL of release
@@ -540,10 +541,8 @@ resumed from the global route with 4 threads on a shared machine. Its
 violations went from 10,170 after the first iteration to 1,467, 1,246, 31
 and 2 after the fifth, and the stubborn-tile iteration after it ended
 with 0 violations, with a peak of 9.9 GB after about 2 h 20 min of
-detailed routing. When this section was last updated,
-the flow's final report, which holds the slacks, was still being written,
-so `syn/pnr_report.py` has not been run on this layout and its slack
-figures are not in the table. `make gl-reset-thp_pair` passed on the
+detailed routing. Its figures from `syn/pnr_report.py` are in the table
+above. `make gl-reset-thp_pair` passed on the
 routed netlist, and `make gl-unit-thp_pair` passed on it with 7,628
 vectors and 30,512 code checks without a mismatch. Most of the violations were on M2 (end-of-line keep-out,
 shorts and spacing), where the placement at 50 % utilization leaves little
