@@ -107,7 +107,7 @@ Built in this release:
   `dk_diag` is placed and routed with positive slack at both corners
   (`make pnr-diag`, see Layout).
 
-Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of `dk_thp_pair` and of the other two parts of `dk_ffe`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe`, whose smallest size is beyond these machines whole and whose part with the taps and their update is beyond them too, finished layouts of the other two parts of `dk_ffe`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
