@@ -107,7 +107,7 @@ Built in this release:
   `dk_diag` is placed and routed with positive slack at both corners
   (`make pnr-diag`, see Layout).
 
-Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of `dk_thp_pair` and of the five parts of `dk_ffe`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of the five parts of `dk_ffe`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -562,6 +562,7 @@ The table below lists the units laid out from the RTL of this release
 | `dk_ckpt` | two banks | 3,415 | 7,192.4 | +1,249.3 | +60.1 | +1,677.9 | +7.8 | 0 | 0 | `make pnr-ckpt` |
 | `dk_super` | whole | 21,048 | 2,030.8 | +121.0 | +67.5 | +1,172.5 | +30.8 | 0 | 0 | `make pnr-super` |
 | `dk_dfe` | one pair, 22 taps | 31,117 | 3,848.7 | +346.9 | +72.5 | +1,272.1 | +31.9 | 0 | 0 | `make pnr-dfe` |
+| `dk_thp_pair` | one pair, 4 taps | 35,146 | 4,084.8 | +95.3 | +60.3 | +1,237.2 | +25.0 | 0 | 0 | `make pnr-thp_pair` |
 | `dk_diag` | whole | 12,815 | 1,604.7 | +513.4 | +40.3 | +1,602.6 | +20.6 | 0 | 0 | `make pnr-diag` |
 
 The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
@@ -595,7 +596,7 @@ because its 4,105 ports need the perimeter of a core at 10 % utilization.
 The routed `dk_regs` predates the split of the `ID` value into its fields,
 which gives the same constant.
 
-The layout of `dk_thp_pair` (4 taps) did not finish. It was placed, its
+The layout of `dk_thp_pair` (4 taps) took five runs. It was placed, its
 clock tree built and globally routed, and both of its earlier detailed
 routing runs were stopped from outside, the last at 3,487 violations after
 its first repair pass, with no flow error. A third run on the RTL of release
@@ -606,9 +607,12 @@ stopped by the out-of-memory killer 16 minutes into detailed routing, at
 30 % of the first iteration with 2,030 violations and 6.8 GB. A fifth run
 resumed from the global route with 4 threads on a shared machine. Its
 violations went from 10,170 after the first iteration to 1,467, 1,246, 31
-and 2 after the fifth, with a peak of 9.9 GB. When this section was last
-updated, the router was still working on the last 2 in its stubborn-tile
-iterations. Most of the violations were on M2 (end-of-line keep-out,
+and 2 after the fifth, and the stubborn-tile iteration after it ended
+with 0 violations, with a peak of 9.9 GB after about 2 h 20 min of
+detailed routing. Its figures from `syn/pnr_report.py` are in the table
+above. `make gl-reset-thp_pair` passed on the
+routed netlist, and `make gl-unit-thp_pair` passed on it with 7,628
+vectors and 30,512 code checks without a mismatch. Most of the violations were on M2 (end-of-line keep-out,
 shorts and spacing), where the placement at 50 % utilization leaves little
 room for pin access. Its synthesis figures are in the table above.
 
@@ -634,8 +638,12 @@ logic with the cell functions of the Liberty files, wraps it in the RTL port
 list and builds the full-build harness, which compares every output with the
 bit-exact model as in `make test`. It runs `data_30m_10g` and
 `ffe_divergence` by default. Both passed with the routed netlists of the
-six units before `dk_diag`. `dk_diag` has since been added to the list, and
-`make gl-top` has not been run with it.
+six units before `dk_diag`. They passed again with the routed netlists of
+`dk_diag` and `dk_ckpt` and the synthesized netlists of the other five,
+whose layouts were not on the machine or not finished, and on the same
+harness `diag_10g_a`, `diag_abort_mode` and `diag_apb_collision` passed as
+well. The harness build took 52 minutes on two shared cores with a peak of
+3.3 GB.
 
 `make gl-unit-<unit>` runs one test of a datapath unit at its layout size in
 a bench of its own (`dv/gl/<unit>`), on its routed netlist, or on its
