@@ -661,4 +661,4 @@ the inverted cell drove a bit of the adjoint error, and the bench reported
 | `dk_next`, one 8-tap canceller | routed | the same for the replica | 8,283 vectors, 4,826 updates, pass | `make gl-unit-next` |
 | `dk_dfe`, 22 taps | synthesized and routed, one run each | summing point, decisions, update with its flag window and saturation, events, gain blocks, presets with the `b1` latch, bus reads, every output every cycle | 60,001 checks, pass | `make gl-unit-dfe` |
 | `dk_ffe`, 8 taps | synthesized, whole, as the three parts of its earlier split and as its five parts, each set of parts joined by the RTL of `dk_ffe`, one run each | outputs, adjoint errors, saturation, main-tap flag and bus reads over 20,000 cycles with preconditioned updates and preset starts | 16,401 vectors, 10,527 updates, pass | `make gl-unit-ffe`, `make gl-unit-ffe GL_PARTS=1` |
-| `dk_thp_pair`, 4 taps | synthesized | four coefficient sets, 7,628 vectors at the 10G, 5G and 2.5G spacing; both codes of every vector against the recursion | 30,512 checks, pass | `make gl-unit-thp_pair` |
+| `dk_thp_pair`, 4 taps | synthesized and routed, one run each | four coefficient sets, 7,628 vectors at the 10G, 5G and 2.5G spacing; both codes of every vector against the recursion | 30,512 checks, pass | `make gl-unit-thp_pair` |
