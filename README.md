@@ -199,19 +199,27 @@ The table below gives the stages of the run with the cable diagnostics.
 | Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, every cover point hit |
 | Mutant table, 45 rows | `make mutants` | 73.3 CPU min, 41 killed, 2 equivalent, 1 waived (`ffe-003`), 1 survived (`diag-004`, since moved to `diag_abort_mode`), compiler cache hit rate 84.2 % |
 
-A third run, of the tree with the unit benches on the compiler cache and
-`slicer-002` on `flags_counts`, was started on 22 December 2026 on a clean
-clone with an empty HOME, limited to cores 2 to 7 of a machine whose load
-average rose from 23 to over 40 with layouts, syntheses and other test
-runs beside it. Lint and elaboration passed in 1082 s of wall time and
-9.4 CPU minutes. Two tasks of the `sat_no_wrap` proof (`ffe` and
-`timing`) and the build of its Verilator testbench reached their
-wall-clock limit of 600 s, so `make formal` failed in that run after
-1858 s. The other five proofs with their testbenches and the other four
-tasks of `sat_no_wrap` passed. The suite and the mutant table had not
-finished when this section was written. No run of the present tree shows
-the CPU limit or the 30-minute limit met, and the two-core limit has not
-been measured on it.
+A third run, on 22 December 2026, of the tree with the unit benches on the
+compiler cache, `slicer-002` on `flags_counts`, the five parts of `dk_ffe`
+and the diagnostic and adaptive test changes of that day, was made on a
+clean clone with an empty HOME limited to six cores (`taskset -c 0-5`),
+while a layout, a gate-level build and other test runs were kept on the
+other two cores. It passed in 42 min 35 s and 203.2 CPU minutes, over the
+30-minute and the CPU limits. A two-core run of this tree has not been
+made, and at this CPU time it would not finish within 100 minutes. An
+earlier run of the same day on the same cores, of a tree whose adaptive
+tests read `GUARD_STATUS` before the DATA window, took 41 min 20 s and
+191.3 CPU minutes and failed on `adapt_100m_10g_noisy` (Known Issues). The
+table below gives the stages of the passing run.
+
+| Stage | Make target | Figure |
+|-------|-------------|--------|
+| Lint and elaboration, both builds | `make lint elab` | 8.6 CPU min, passed |
+| Proofs and their testbenches | `make formal` | 5.7 CPU min, 6 of 6 passed |
+| Harness builds, unit benches and suite on coverage builds | `make coverage` | 113.2 CPU min |
+| Top-level tests on the coverage harnesses, 238 tests | `make coverage` | 75.1 CPU min, 236 passed, 2 known failures |
+| Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, every cover point hit |
+| Mutant table, 45 rows | `make mutants` | 75.6 CPU min, 42 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 83.8 % |
 
 One row alone on the same cores and load (`make mutants
 MUTANT_FLAGS=slicer-002`) was killed by `flags_counts` at cycle 4027,
