@@ -421,8 +421,11 @@ weaknesses found by probes and by reasoning.
        ``flags_counts``, ran beside layouts and syntheses at a load average
        of over 40 on 8 cores. Two tasks of ``sat_no_wrap`` and the build
        of its testbench reached their 600 s wall-clock limit there, and
-       the run gave no CPU figure before this was written (README,
-       Running). The mutant rows whose mutation
+       the run was stopped unfinished. The tree with the five parts of
+       ``dk_ffe`` then passed on a clean clone limited to six cores in
+       42 min 35 s and 203.2 CPU minutes (README, Running), over both
+       limits, and no two-core run of it was made. The proof tasks finished
+       there within their limit. The mutant rows whose mutation
        removes signals still compile the whole model again, because every
        generated file includes the headers of every class, and the
        verilation of the whole design for each top-level row is unchanged.
