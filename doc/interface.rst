@@ -18,8 +18,8 @@ the near-end crosstalk of the other three pairs, equalizes the cable and
 slices PAM16 decisions for the PCS. A timing loop drives one phase word per
 pair to the phase interpolators.
 
-Everything runs on one clock (``clk_i``, 400 MHz) with one asynchronous
-active-low reset (``rst_ni``). The APB4 port uses the same clock and reset.
+Everything runs on one clock (``clk_i``, 400 MHz, at most 40 ps of period
+jitter) with one asynchronous active-low reset (``rst_ni``). The APB4 port uses the same clock and reset.
 
 Two builds come from one source, selected by the top-level parameter
 ``ApBuild``. The table below lists them. ``P`` is the number of symbols per

@@ -5,6 +5,25 @@
 create_clock -name clk -period 2500 [get_ports clk_i]
 
 # ============================================================================
+# Clock uncertainty, drive and load
+# ============================================================================
+
+# clk_i comes from the PLL that also feeds the phase interpolators, with at
+# most 40 ps of period jitter (Interface Specification, section 1). Setup
+# takes the jitter and a 20 ps margin for on-chip variation. Launch and
+# capture of a hold check share one edge, so the jitter drops out there and
+# the margin stays.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
+
+# Every input is driven through a BUFx2 cell, the end of the wire from the
+# driving register. Every output drives 10 fF, about 55 um of signal wire at
+# the platform's 0.173 fF/um and the D pin of the register at its end, the
+# wire that the output budget of its class allows for.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 10 [all_outputs]
+
+# ============================================================================
 # Port budgets
 # ============================================================================
 
