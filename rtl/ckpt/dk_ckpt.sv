@@ -14,6 +14,7 @@ module dk_ckpt
   /* verilator lint_off SYNCASYNCNET */
   input logic  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
+  input logic  run_i,
   input ctrl_t ctrl_i,
 
   // APB window requester
@@ -102,11 +103,11 @@ module dk_ckpt
 
   // Commands and APB requests count only out of reset, so that no output
   // follows them while the block is held in reset.
-  assign cmd = rst_ni ? cmd_i : '0;
+  assign cmd = run_i ? cmd_i : '0;
 
   always_comb begin
     apb_req       = apb_req_i;
-    apb_req.valid = rst_ni && apb_req_i.valid;
+    apb_req.valid = run_i && apb_req_i.valid;
   end
 
   // ==========================================================================

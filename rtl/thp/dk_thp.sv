@@ -15,6 +15,7 @@ module dk_thp
   /* verilator lint_off SYNCASYNCNET */
   input  logic                                      rst_ni,
   /* verilator lint_on SYNCASYNCNET */
+  input  logic                                      run_i,
   input  ctrl_t                                     ctrl_i,
   input  mode_e                                     mode_i,
   input  logic                                      full_retrain_set_i,
@@ -65,7 +66,7 @@ module dk_thp
   logic entry;
 
   // no port takes a transfer in reset, whatever the control inputs show
-  assign strobe     = rst_ni && ctrl_i.strobe;
+  assign strobe     = run_i && ctrl_i.strobe;
   assign flush      = ctrl_i.flush;
   assign tx_ready_o = strobe;
 
@@ -219,7 +220,7 @@ module dk_thp
   logic [NumPairs-1:0]                              change;
   logic [NumPairs-1:0]                              prep_busy;
 
-  assign ld_ready_o = rst_ni && (ctrl_i.mode != ModeData);
+  assign ld_ready_o = run_i && (ctrl_i.mode != ModeData);
   assign ld_accept  = ld_valid_i && ld_ready_o;
 
   dk_thp_shadow u_shadow (

@@ -11,6 +11,7 @@ module dk_strobe
 ) (
   input  logic  clk_i,
   input  logic  rst_ni,
+  input  logic  run_i,
   input  rate_e rate_i,
   input  mode_e mode_i,
   output ctrl_t ctrl_o,
@@ -43,7 +44,7 @@ module dk_strobe
   // The strobe register holds 1 in reset, so the first cycle out of reset is
   // a strobe cycle. It leaves ungated, and every flop it reaches is in reset
   // with it.
-  assign strobe    = rst_ni && strobe_q;
+  assign strobe    = run_i && strobe_q;
   assign supported = rate_supported(rate_i, ApBuild);
   assign change    = strobe && supported && (rate_i != rate_q);
   assign refuse    = strobe && !supported && (rate_i != rate_seen_q);

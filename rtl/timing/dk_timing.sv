@@ -12,6 +12,7 @@ module dk_timing
 ) (
   input  logic                                               clk_i,
   input  logic                                               rst_ni,
+  input  logic                                               run_i,
   input  rate_e                                              rate_i,
   input  mode_e                                              mode_i,
   input  logic                                               master_i,
@@ -60,6 +61,7 @@ module dk_timing
   ) u_strobe (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .run_i          (run_i),
     .rate_i         (rate_i),
     .mode_i         (mode_i),
     .ctrl_o         (ctrl),

@@ -73,6 +73,7 @@ module dk_dsp
   // ==========================================================================
 
   logic  rst_n;
+  logic  run;
   ctrl_t ctrl;
   cfg_t  cfg;
   logic  rate_refused;
@@ -80,7 +81,8 @@ module dk_dsp
   dk_rst_sync u_rst_sync (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .rst_no(rst_n),
+    .run_o (run)
   );
 
   // supervisor controls to every pair, its events and status
@@ -146,6 +148,7 @@ module dk_dsp
   ) u_thp (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
+    .run_i              (run),
     .ctrl_i             (ctrl),
     .mode_i             (mode_e'(mode_i)),
     .tx_valid_i         (tx_valid_i),
@@ -403,6 +406,7 @@ module dk_dsp
   ) u_timing (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
+    .run_i         (run),
     .rate_i        (rate_e'(rate_i)),
     .mode_i        (mode_e'(mode_i)),
     .master_i      (master_i),
@@ -537,6 +541,7 @@ module dk_dsp
   ) u_ckpt (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
+    .run_i       (run),
     .ctrl_i      (ctrl),
     .apb_req_i   (apb_req),
     .diag_req_i  (diag_req),
