@@ -132,7 +132,7 @@ module dk_stats
     end
   end
 
-  assign irq_clear = (clear && (addr_i == AddrIrqStatus)) ? wdata_i : '0;
+  assign irq_clear = (write_i && (addr_i == AddrIrqStatus)) ? (wdata_i & irq_byte_mask) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
