@@ -95,8 +95,9 @@ from the cycle after the flush cycle, which is a strobe cycle.
 
 An unsupported rate (code 3, or 10G in the ap build) is refused: the current
 rate is kept and the ``rate_refused`` event (section 9.6) fires in the first
-strobe cycle that samples the new unsupported value. The event fires again
-only after ``rate_i`` has been sampled at a different value in between.
+strobe cycle that samples the new unsupported value (the first strobe out of
+reset included). The event fires again only after ``rate_i`` has been sampled
+at a different value in between.
 
 ``mode_i`` is sampled in every strobe cycle. The vectors transferred in that
 cycle, on the transmit and the receive side, are processed in the sampled
@@ -195,8 +196,11 @@ sample per symbol slot and never slips.
 A strobe cycle with ``adc_valid_i`` low on a pair is a missing vector: the
 pair's vector is taken as all zero samples, flagged as impulse, and the
 ``adc_missing`` event fires. ``adc_valid_i`` high in a cycle that is not a
-strobe cycle is ignored, and the ``adc_offstrobe`` event fires. Both events
-are counted in every mode except OFF.
+strobe cycle is ignored, and the ``adc_offstrobe`` event fires, except in a
+flush cycle, where it fires no event. Both events are counted in every mode
+except OFF. The clip, impulse and saturation events of a vector are counted in
+every mode, OFF included, so a missing vector in OFF counts in ``IMP_CNT``
+only.
 
 3.2 PCS ports
 -------------
@@ -320,9 +324,8 @@ current mode is not DATA. In that cycle each pair whose set is ready makes it
 live (``Bk``, ``N2``, ``Ck``), and its precoder state clears. Each pair whose
 set is not ready gets an all-zero live set (``B = 1``), so its codes are
 ``32 * a`` folded, and the ``thp_incomplete`` event fires once for the entry.
-The same event raises ``full_retrain_o``, which stays high until a strobe cycle
-samples ``mode_i`` OFF or QUIET. The live set does not change while the mode
-stays DATA.
+The same event raises ``full_retrain_o`` (section 15.4). The live set does not
+change while the mode stays DATA.
 
 4.5 Load stream
 ---------------
@@ -524,7 +527,8 @@ The step is rounded half up, so the estimate carries no bias from the shift.
 The MSE register reads ``M >> 8`` (24 bits, units of ``2^-14`` level squared).
 The SNR margin reads ``sat24s(MSE_TARGET - (M >> 8))``, positive while the MSE
 is below the target. The update of vector ``w`` is visible from cycle
-``c_adc(w) + 21``.
+``c_adc(w) + 21``. An update whose cycle ``c_adc(w) + 20`` is a flush cycle is
+dropped.
 
 6 Timing recovery
 =================
@@ -580,8 +584,10 @@ raises the ``tim_sat`` event.
 
 The phase word of pair ``p`` is bits 21:12 of ``PH + OF[p]`` taken modulo
 ``2^32``, so the common phase, the offsets and their sum wrap modulo 1024 with
-no jump. ``phase_o`` shows the update of vector ``w`` from cycle
-``c_adc(w) + 24``.
+no jump. ``phase_o`` shows ``PH + OF[p]`` as they stood at the end of the
+cycle before, so the update of vector ``w`` shows from cycle
+``c_adc(w) + 24``, and a bus write that lands at the end of cycle ``t`` shows
+from ``t + 1``.
 
 The unwrapped phase of pair ``p`` is ``(PH + OF[p]) >>> 12`` computed in 33
 bits, in codes. Timing is lost on pair ``p`` when it lies outside
@@ -749,13 +755,16 @@ except:
 
 * while the block is in reset (it is low),
 * an access to ``COEF_CMD`` with a read command, which waits until the bus read
-  data is in ``COEF_RDATA``,
+  data is in ``COEF_RDATA``. A read command to an unmapped word completes in
+  its first access cycle, unless it waits for a committed write (below),
 * an access to ``COEF_ADDR``, ``COEF_WDATA`` or ``COEF_CMD`` whose setup cycle
-  falls while a committed coefficient write is pending, that is from the cycle
-  after the ``COMMIT`` access up to and including the commit strobe. Such an
-  access completes in the second cycle after the commit strobe at the
-  earliest (a ``COEF_CMD`` read is taken in the cycle after the commit
-  strobe, section 9.3).
+  falls while a committed coefficient write is pending. When a write was armed
+  at the ``COMMIT`` access, it is pending from the cycle after that access up
+  to and including the commit strobe. When a ``COEF_WDATA`` write arms it
+  after the ``COMMIT`` access, it is pending from the cycle after that write.
+  A ``COMMIT`` with nothing armed holds no access. Such an access completes
+  in the second cycle after the commit strobe at the earliest (a ``COEF_CMD``
+  read is taken in the cycle after the commit strobe, section 9.3).
 
 An access whose setup cycle falls while the block is in reset is not taken.
 A cycle out of reset with ``psel_i`` and ``penable_i`` high that belongs to no
@@ -867,43 +876,46 @@ The table below lists the registers of pair ``p`` at offset ``0x100 + 0x40*p``.
 
 .. table:: Pair registers
 
-   ======  ==============  ======  =======  ==========================================
-   Offset  Name            Access  Reset    Fields
-   ======  ==============  ======  =======  ==========================================
-   0x00    SAT_COND        RW0     0        [15:0] conditioning saturations
-   0x04    SAT_ECHO        RW0     0        [15:0] echo and subtraction saturations
-   0x08    SAT_NEXT        RW0     0        [15:0] NEXT saturations
-   0x0C    SAT_FFE         RW0     0        [15:0] FFE clamps
-   0x10    CLIP_CNT        RW0     0        [15:0] clipped vectors
-   0x14    IMP_CNT         RW0     0        [15:0] impulse events
-   0x18    ADC_MISS_CNT    RW0     0        [15:0] missing ADC vectors
-   0x1C    ADC_OFF_CNT     RW0     0        [15:0] off-strobe ADC valids
-   0x20    TLOSS_CNT       RW0     0        [15:0] timing-loss events
-   0x24    MSE             RO      0        [23:0] MSE, units 2^-14 level squared
-   0x28    SNR_MARGIN      RO      0x0D9A   [23:0] MSE_TARGET - MSE, saturated, signed
-   0x2C    PHASE           RO      0        [9:0] phase word of the pair
-   0x30    SAT_DFE         RW0     0        [15:0] DFE saturations
-   0x34    MSE_REF         RO      0        [23:0] reference MSE ``R[p]``, 0 while invalid
-   0x38    GUARD_GAIN_MEAS RO      0        [31:0] ``gain_o`` of the pair (section 11), sign-extended
-   ======  ==============  ======  =======  ==========================================
+   ======  ===============  ======  =======  ==========================================
+   Offset  Name             Access  Reset    Fields
+   ======  ===============  ======  =======  ==========================================
+   0x00    SAT_COND         RW0     0        [15:0] conditioning saturations
+   0x04    SAT_ECHO         RW0     0        [15:0] echo and subtraction saturations
+   0x08    SAT_NEXT         RW0     0        [15:0] NEXT saturations
+   0x0C    SAT_FFE          RW0     0        [15:0] FFE clamps
+   0x10    CLIP_CNT         RW0     0        [15:0] clipped vectors
+   0x14    IMP_CNT          RW0     0        [15:0] impulse events
+   0x18    ADC_MISS_CNT     RW0     0        [15:0] missing ADC vectors
+   0x1C    ADC_OFF_CNT      RW0     0        [15:0] off-strobe ADC valids
+   0x20    TLOSS_CNT        RW0     0        [15:0] timing-loss events
+   0x24    MSE              RO      0        [23:0] MSE, units 2^-14 level squared
+   0x28    SNR_MARGIN       RO      0x0D9A   [23:0] MSE_TARGET - MSE, saturated, signed, [31:24] 0
+   0x2C    PHASE            RO      0        [9:0] phase word of the pair
+   0x30    SAT_DFE          RW0     0        [15:0] DFE saturations
+   0x34    MSE_REF          RO      0        [23:0] reference MSE ``R[p]``, 0 while invalid
+   0x38    GUARD_GAIN_MEAS  RO      0        [31:0] ``gain_o`` of the pair (section 11), sign-extended
+   ======  ===============  ======  =======  ==========================================
 
 RW0 counters count events, saturate at 0xFFFF, and clear on any write with
 ``pstrb_i[0]`` set. One event increments a counter by one, and several sources
-of one counter in one cycle still increment it by one.
+of one counter in one cycle still increment it by one. An event in the cycle
+of a clear is counted after it, so the counter reads 1.
 
 9.3 Shadow registers and commit
 -------------------------------
 
 Writes to ``LOOP_STEP``, ``TIM_STEP``, ``CANC_STEP``, ``FFE_STEP``, ``COEF_ADDR`` and ``COEF_WDATA`` land in
 shadow registers, and reads return the shadow. A write to ``COEF_WDATA`` also
-arms a coefficient write of ``COEF_WDATA`` to ``COEF_ADDR``. A write of 1 to
-``COMMIT`` in cycle ``a`` makes the first strobe cycle ``s > a`` the commit
-strobe. At the end of ``s`` the live step sizes take the shadow values, and the
-armed coefficient write, if any, is issued and disarmed. ``dk_regs`` raises the
-write request in cycle ``s + 1``, the request is on the bus in cycle ``s + 2``
-(section 14.1) and the write lands at the end of ``s + 3``. Several commits
-before the strobe act as one. With auto-increment set, ``COEF_ADDR`` increments by one after each
-issued write and each read command.
+arms a coefficient write. A write of 1 to ``COMMIT`` in cycle ``a`` makes the
+first strobe cycle ``s > a`` the commit strobe. At the end of ``s`` the live
+step sizes take the shadow values, and the armed coefficient write, if any, is
+issued and disarmed. The write issued at the commit strobe carries
+``COEF_WDATA`` to ``COEF_ADDR`` as they stand in that strobe. ``dk_regs``
+raises the write request in cycle ``s + 1``, the request is on the bus in
+cycle ``s + 2`` (section 14.1) and the write lands at the end of ``s + 3``.
+Several commits before the strobe act as one. With auto-increment set,
+``COEF_ADDR`` increments by one after each issued write and each read command.
+The 13-bit word address wraps from ``0x1FFF`` to 0, and bit 31 is kept.
 
 A ``COEF_CMD`` read command is taken in the setup cycle ``r`` of its access,
 or in the cycle after the commit strobe when that setup cycle falls while a
@@ -1278,8 +1290,8 @@ time-reversed FFE taps. For symbol ``n``::
 ``P = 1``. The error vector ``ef`` of vector ``w`` arrives at the cancellers
 in cycle ``c_adc(w + Ka) + 24``, when the last ``err`` it needs is known. It
 is flagged when any of the vectors ``w`` to ``w + Ka`` is flagged, and it is
-valid when the mode of vector ``w`` is TRAIN or DATA. A clamp of ``ef`` raises
-``sat_ffe`` in cycle ``c_adc(w + Ka) + 25``.
+valid when the mode of vector ``w`` is TRAIN or DATA. A clamp of a valid
+``ef``, flagged or not, raises ``sat_ffe`` in cycle ``c_adc(w + Ka) + 25``.
 
 12.4 Echo and NEXT cancellers
 -----------------------------
@@ -2187,12 +2199,12 @@ which the timeout ends wins and enters READAPT.
 ``full_retrain_o`` rises at the end of the cycle after the strobe that enters
 FULL, at the end of the cycle after the flush cycle of a rate change while
 the current mode is not OFF, whatever ``REC_EN`` is, and at the end of the
-cycle after a strobe at which the training schedule stops (section 13.5). It falls at the end of a
-strobe cycle that samples OFF or QUIET, as after an incomplete precoder set
-(section 4.4), except when it rises at the end of the same cycle. A rate
-change thus flushes (section 2.2), takes the step sizes of the new rate
-(section 13.2), invalidates both banks through the exit to IDLE, and raises
-the full-retrain request.
+cycle after a strobe at which the training schedule stops (section 13.5), and
+at the end of a DATA-entry strobe with a set not ready (section 4.4). It falls
+at the end of a strobe cycle that samples OFF or QUIET, except when it rises at
+the end of the same cycle. A rate change thus flushes (section 2.2), takes the
+step sizes of the new rate (section 13.2), invalidates both banks through the
+exit to IDLE, and raises the full-retrain request.
 
 The episode flag ``X`` is set by the entry into ROLLBACK and cleared by a
 promotion and by IDLE, so a divergence after a fast retrain and before the
@@ -2562,19 +2574,19 @@ pair is written aborted at the end of ``u``, and ``diag_done`` is reported in
 
 The ``diag_done`` and ``diag_error`` events are reported in the cycles given
 in this section and in section 16.4 also when that cycle is a flush cycle, and
-they are counted and set ``DIAG_DONE`` there. They are exempt from the rule of
-section 2.2 that no event is reported in a flush cycle, because a flush does
-not undo the scan or the refused start that they report. A scan whose last
+``diag_done`` sets ``DIAG_DONE`` and ``diag_error`` increments
+``DIAG_ERR_CNT`` there. They are exempt from the rule of section 2.2 that no
+event is reported in a flush cycle, because a flush does not undo the scan or
+the refused start that they report. A scan whose last
 result cycle ``e`` is followed by a flush cycle ``e + 1`` therefore reports
 ``diag_done`` in the flush cycle. A start in that flush cycle is taken,
 because ``BUSY`` is clear, and is aborted there, so ``diag_done`` is
 reported once more in ``e + 2``.
 
 A start in a cycle in which ``BUSY`` is set is ignored and reported as the
-``diag_error`` event in the next cycle, which increments ``DIAG_ERR_CNT``.
-This holds also when that cycle is an abort cycle or a result cycle, and the
-running scan continues or ends as if the start had not been written. A start
-in the cycle after the scan ends is taken.
+``diag_error`` event in the next cycle. This holds also when that cycle is an
+abort cycle or a result cycle, and the running scan continues or ends as if the
+start had not been written. A start in the cycle after the scan ends is taken.
 
 16.7 Coinciding events
 ----------------------
