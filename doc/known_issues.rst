@@ -80,15 +80,15 @@ list is the authority, and this section groups its entries.
        (section 3.1) away from the cancellers faster than they adapt, about
        1,800 codes over TRAIN. At 10G pair 3 then still moves 55 codes in
        TRAIN against the 32 codes the trained link tolerates.
-   * - ``diag_quiet_settle`` (``make test-long``)
-     - At 2.5G in the full build the largest error of the scanned echo taps
+   * - ``diag_quiet_settle_2g5`` (``make test-long``)
+     - In the full build at 2.5G the largest error of the scanned echo taps
        after the 48,000 QCAN symbols of the diagnostic tests is 20.4 at unit
        gain, above 18.3 (10 % of the smallest mismatch threshold of the
        rate). The error sits on tap 16 of pair 0, the peak of the short at
-       4.1 m in segment 0, and is 0.04 of that segment's own threshold,
-       which the test also checks and which every rate meets. The taps are
-       still settling (the errors fall two- to threefold from 40,000 to
-       48,000 symbols), and a longer QCAN was not tried.
+       4.1 m in segment 0. The test's other limit, 10 % of the threshold of
+       each tap's own segment, is met with 0.03. The taps are still
+       settling (the largest error falls 3.4-fold from 40,000 to 48,000
+       symbols), and a longer QCAN was not tried.
 
 3 Missed targets and open weaknesses
 ====================================

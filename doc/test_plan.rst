@@ -626,13 +626,13 @@ own tests.
        100 m 5G and 100 m 2.5G cases, and on the 55 m 2.5G and 100 m 5G
        cases of the ap build: class no reflection with ``TAP``, ``DIST``,
        ``PEAK`` and both flags at 0 on every pair.
-   * - ``diag_quiet_settle`` (``make test-long``)
+   * - ``diag_quiet_settle_<rate>`` (``make test-long``)
      - The errors of the scanned echo taps at unit gain against the channel
-       after 40,000 and 48,000 symbols of QCAN on the fault cases ``b`` at
-       every rate of both builds. After 48,000 symbols every tap must lie
-       within 10 % of the rate's smallest reset mismatch threshold, and
-       within 10 % of the reset mismatch threshold of its own segment, with
-       the segment counted from the pair's hybrid peak.
+       after 40,000 and 48,000 symbols of QCAN on the fault case ``b`` of
+       the rate, one test per rate of each build. After 48,000 symbols every
+       tap must lie within 10 % of the rate's smallest reset mismatch
+       threshold, and within 10 % of the reset mismatch threshold of its own
+       segment, with the segment counted from the pair's hybrid peak.
    * - ``diag_live_10g``, ``diag_live_5g_ap``
      - One 1 m section of 120 or 80 ohm per pair between 5 and 20 m. The
        pairs are scanned in QUIET at a gain of 2.25 and again in DATA at unit
@@ -651,15 +651,15 @@ within 10 % of the rate's smallest mismatch threshold, at every rate of both
 builds, with the first reset thresholds of section 16.3.
 
 The scan compares each tap only with the thresholds of its own segment
-(section 16.2), so ``diag_quiet_settle`` (``make test-long``) also holds
-each tap to 10 % of the mismatch threshold of its segment. The limit of
-10 % of the smallest threshold fails at 2.5G in the full build (20.4
+(section 16.2), so ``diag_quiet_settle_<rate>`` (``make test-long``) also
+holds each tap to 10 % of the mismatch threshold of its segment. The limit
+of 10 % of the smallest threshold fails at 2.5G in the full build (20.4
 against 18.3, Known Issues), and the limit per segment is met at every
 rate. In a probe with the bit-exact model standing in for the
 design, which gave the same 20.4, that error sits on tap 16 of pair 0, the
 peak of the short at 4.1 m in segment 0, whose threshold is 1,929, and every
-other scanned tap lay within 5.2. The largest errors fall two- to
-threefold from 40,000 to 48,000 symbols at every rate, so the taps are
+other scanned tap lay within 5.2. The largest errors fall 2.2- to
+3.4-fold from 40,000 to 48,000 symbols, so the taps are
 still settling, and in the probe the largest error sat on the largest
 scanned tap. The table below gives the figures of one run on the design
 (seed 42). The ratio is the largest over the scanned taps of the error over
@@ -671,10 +671,10 @@ the mismatch threshold of the tap's segment, and its limit is 0.10.
    Build  Rate   Largest 40,000  Ratio 40,000    Largest 48,000  Ratio 48,000
    =====  =====  ==============  ==============  ==============  ==============
    full   10G    83.7            0.09            30.2            0.04
-   full   5G     76.5            0.04            24.5            0.04
-   full   2.5G   64.4            0.08            20.4            0.04
+   full   5G     86.5            0.04            25.5            0.04
+   full   2.5G   69.4            0.06            20.4            0.03
    ap     5G     84.5            0.05            38.4            0.04
-   ap     2.5G   58.4            0.06            26.7            0.05
+   ap     2.5G   60.4            0.06            22.7            0.05
    =====  =====  ==============  ==============  ==============  ==============
 
 With the limit per segment, 40,000 symbols of QCAN also meets it on these

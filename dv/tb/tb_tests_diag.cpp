@@ -257,7 +257,7 @@ std::string check_results(Bench& b, const std::string& when, int rate, const std
 // ============================================================================
 
 // QUIET runs HOLD and QSET at their reset lengths (320 strobes), then
-// 48,000 symbols of QCAN at the reset CANC_Q (diag_quiet_settle).
+// 48,000 symbols of QCAN at the reset CANC_Q (diag_quiet_settle_*).
 constexpr int64_t kQcanSymbols = 48000;
 
 struct Setup {
@@ -394,28 +394,26 @@ SettleError settle_error(Bench& b, const char* file, int rate, int64_t qcan_symb
   return worst;
 }
 
-// The fault cases b hold no reflection past the last tap. The QCAN length of
-// the scan tests must leave every tap within 10 % of the rate's smallest
-// mismatch threshold, the limit it was chosen by, and within 10 % of the
-// mismatch threshold of its own segment, which is what the scan compares it
-// with. 40,000 symbols is reported as the next shorter length.
-void quiet_settle(Bench& b, const std::vector<int>& rates) {
-  for (int rate : rates) {
-    const std::string file = std::string("fault_") + rate_name(rate) + "_b" + (kApBuild ? "_ap" : "");
-    const double limit = 0.10 * mismatch_of(reg::diag_reset(rate), 7);
-    for (int64_t symbols : {int64_t{40000}, kQcanSymbols}) {
-      const SettleError error = settle_error(b, file.c_str(), rate, symbols);
-      const std::string tag = std::string("_") + rate_name(rate) + "_" + std::to_string(symbols);
-      b.figure("tap_error" + tag, error.largest, "Fe");
-      b.figure("tap_error_ratio" + tag, error.ratio, "");
-      if (symbols == kQcanSymbols) {
-        b.check(error.largest <= limit, std::string("echo tap error ") + std::to_string(error.largest) + " at " +
-                                            rate_name(rate) + " after the QCAN of the scan tests, limit " +
-                                            std::to_string(limit));
-        b.check(error.ratio <= 0.10, "echo tap error at " + std::string(rate_name(rate)) + " after the QCAN of the scan tests " +
-                                         std::to_string(error.ratio) + " of its mismatch threshold on pair " +
-                                         std::to_string(error.pair) + " tap " + std::to_string(error.tap) + ", limit 0.10");
-      }
+// The fault case b of the rate holds no reflection past the last tap. The
+// QCAN length of the scan tests must leave every tap within 10 % of the
+// rate's smallest mismatch threshold, the limit it was chosen by, and within
+// 10 % of the mismatch threshold of its own segment, which is what the scan
+// compares it with. 40,000 symbols is reported as the next shorter length.
+void quiet_settle(Bench& b, int rate) {
+  const std::string file = std::string("fault_") + rate_name(rate) + "_b" + (kApBuild ? "_ap" : "");
+  const double limit = 0.10 * mismatch_of(reg::diag_reset(rate), 7);
+  for (int64_t symbols : {int64_t{40000}, kQcanSymbols}) {
+    const SettleError error = settle_error(b, file.c_str(), rate, symbols);
+    const std::string tag = std::string("_") + rate_name(rate) + "_" + std::to_string(symbols);
+    b.figure("tap_error" + tag, error.largest, "Fe");
+    b.figure("tap_error_ratio" + tag, error.ratio, "");
+    if (symbols == kQcanSymbols) {
+      b.check(error.largest <= limit, std::string("echo tap error ") + std::to_string(error.largest) + " at " +
+                                          rate_name(rate) + " after the QCAN of the scan tests, limit " +
+                                          std::to_string(limit));
+      b.check(error.ratio <= 0.10, "echo tap error at " + std::string(rate_name(rate)) + " after the QCAN of the scan tests " +
+                                       std::to_string(error.ratio) + " of its mismatch threshold on pair " +
+                                       std::to_string(error.pair) + " tap " + std::to_string(error.tap) + ", limit 0.10");
     }
   }
 }
@@ -452,8 +450,11 @@ TB_TEST(diag_normal_55m_2g5_ap) { quiet_scan(b, {"ch_55m_2g5", k2G5, kUnitGain, 
 TB_TEST(diag_normal_100m_5g_ap) { quiet_scan(b, {"ch_100m_5g", k5G, kUnitGain, kNoSkew}); }
 
 // QCAN length of the scan tests
-TB_TEST(diag_quiet_settle) { quiet_settle(b, {k10G, k5G, k2G5}); }
-TB_TEST(diag_quiet_settle_ap) { quiet_settle(b, {k5G, k2G5}); }
+TB_TEST(diag_quiet_settle_10g) { quiet_settle(b, k10G); }
+TB_TEST(diag_quiet_settle_5g) { quiet_settle(b, k5G); }
+TB_TEST(diag_quiet_settle_2g5) { quiet_settle(b, k2G5); }
+TB_TEST(diag_quiet_settle_5g_ap) { quiet_settle(b, k5G); }
+TB_TEST(diag_quiet_settle_2g5_ap) { quiet_settle(b, k2G5); }
 
 // the same sections in QUIET and in DATA
 TB_TEST(diag_live_10g) { quiet_and_data(b, "fault_10g_live", k10G); }

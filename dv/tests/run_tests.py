@@ -178,8 +178,10 @@ def test_list(long_run=False):
     for name in ("diag_5g_a_ap", "diag_5g_b_ap", "diag_2g5_a_ap", "diag_2g5_b_ap", "diag_normal_55m_2g5_ap",
                  "diag_normal_100m_5g_ap", "diag_live_5g_ap"):
         add(name, build="ap", seed=41)
-    add("diag_quiet_settle", seed=42, timeout=900, long_only=True)
-    add("diag_quiet_settle_ap", build="ap", seed=42, timeout=900, long_only=True)
+    for rate in ("10g", "5g", "2g5"):
+        add(f"diag_quiet_settle_{rate}", seed=42, timeout=900, long_only=True)
+    for rate in ("5g", "2g5"):
+        add(f"diag_quiet_settle_{rate}_ap", build="ap", seed=42, timeout=900, long_only=True)
     return tests
 
 

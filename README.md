@@ -406,7 +406,7 @@ table below lists the results with the make target that measured each.
 | Terminated 30, 55 and 100 m channels (`diag_normal_*`) | no reflection on every pair | no reflection | `make test` |
 | Same fault in QUIET and in DATA at different `GA` (`diag_live_10g`, `diag_live_5g_ap`) | same class, distances within tolerance | same class and distance | `make test` |
 | Pair sampled 2 symbols late and one 1.7 symbols early (`diag_2g5_b`) | distance within tolerance | within tolerance | `make test` |
-| Echo tap error after the 48,000 QCAN symbols of the scan tests, fault cases `b`, every rate of both builds (`diag_quiet_settle`) | at most 0.05 of the mismatch threshold of the tap's segment; largest error 20.4 to 38.4 at unit gain, 2.5G of the full build above its limit of 18.3 (known failure) | none in the requirements, test limits 0.10 of the segment's and of the smallest threshold | `make test-long` |
+| Echo tap error after the 48,000 QCAN symbols of the scan tests, fault cases `b`, every rate of both builds (`diag_quiet_settle_<rate>`) | at most 0.05 of the mismatch threshold of the tap's segment; largest error 20.4 to 38.4 at unit gain, 2.5G of the full build above its limit of 18.3 (known failure) | none in the requirements, test limits 0.10 of the segment's and of the smallest threshold | `make test-long` |
 | Threshold margins per segment on the ideal echo taps, 1 m sections, opens and shorts every half tap | smallest section peak 0.75 to 1.09 of the mismatch threshold over the rate sets, 0.4 to 6.1 % of the sections missed in 11 of the 40 segments; fault threshold at least 2.17 times the largest section peak, smallest open or short peak at least 1.55 times the fault threshold (Known Issues) | none in the requirements | `make diag-margin` |
 | Aborts by each cause, start while busy, flushes around the end of a scan, collisions with APB reads, snapshot and rollback, reset in mid-scan (`diag_abort_*`, `diag_start_*`, `diag_flush_end`, `diag_*_collision`, `diag_reset_midscan`, `diag_random`, both builds) | pass, every output equal to the bit-exact model in every cycle; the rollback and the snapshot keep their cycles | as the Interface Specification, sections 14.1 and 16 | `make test` |
 
