@@ -49,22 +49,29 @@ is not built.
 2 Failing tests
 ===============
 
-Tests that fail stay in the suite and are listed in the test runner's
-known-failure list (``dv/tests/known_fail.txt``) with the same reason. The
-list is the authority, and this section groups its entries.
+Tests that fail stay in the suite and are listed in the known-failure list
+(``dv/tests/known_fail.txt``) with the same reason. Each entry names one run
+by the label its runner prints. A top-level run is labelled by its test
+name, and in ``make test-long`` a run on a data seed carries the suffix
+``.seed<n>`` and the run of ``make test`` length of a moved adaptive case the
+suffix ``.short``. A case of a unit testbench is labelled
+``<unit>_<build>.<case>``. A failure of any run that is not listed fails its
+target, and an entry that names no run is an error. The list is the
+authority, and this section groups its entries.
 
 .. list-table:: Failing tests
    :header-rows: 1
    :widths: 25 75
 
-   * - Tests
+   * - Runs
      - Reason
-   * - ``adapt_55m_10g`` (``make test-long``)
-     - On the design, data seeds 1, 3 and 5 have pair 1 0.51 to 0.56 dB
-       above the NumPy mean of its own five seeds (43.78 to 43.83 against
-       43.27 dB), and seeds 2 and 4 pass at 0.49 and 0.50 dB. One NumPy seed
-       ends at 41.48 dB on that pair, while the design's five seeds span
-       0.07 dB. The run of ``make test`` length passes.
+   * - ``adapt_55m_10g.seed1``, ``.seed2``, ``.seed3`` and ``.seed5``
+       (``make test-long``)
+     - On the design pair 1 ends 0.51 to 0.53 dB above the NumPy mean of
+       its own five seeds (43.78 to 43.80 against 43.27 dB), and seed 4
+       passes at 0.43 dB. One NumPy seed ends at 41.48 dB on that pair,
+       while the design's five seeds span 0.10 dB. The run of ``make test``
+       length (``adapt_55m_10g.short``) passes.
    * - ``train_slave_freq_10g``, ``train_slave_freq_2g5``
      - Training from reset with the preset start as a timing slave with a
        lasting 20 ppm, far beyond the residual error budget of the Interface
@@ -213,8 +220,9 @@ weaknesses found by probes and by reasoning.
        the present register reset values (``FFE_START`` 8, ``ANNEAL`` 4,096,
        README). All 75 runs
        exported at the first trigger with no guard failure, so the guard
-       rejected no correct set. 14 cases pass on every seed, and
-       ``adapt_55m_10g`` fails on three seeds (Failing tests). A seed that
+       rejected no correct set. 14 cases passed on every seed, and
+       ``adapt_55m_10g`` failed on seeds 1, 3 and 5. On the present tree it
+       fails on seed 2 as well (Failing tests). A seed that
        fails stops at the SNR check, so its symbol errors are not counted.
        The largest spread of one pair over the seeds is 0.19 dB on the
        design, against 2.41 and 2.54 dB of the NumPy model at 55 m and 30 m

@@ -31,9 +31,9 @@
 # survived (the test passed or the netlists differ), timeout (the run or the
 # test exceeded its wall-clock limit, which is no kill), build-error (the
 # mutated RTL did not build, not a kill), stale (the line no longer holds the
-# old text), known-fail and no-result (the test is listed as failing, or gave
-# no result line). An unmutated run of every target comes first, and a target
-# that fails it gives no verdicts.
+# old text), known-fail and no-result (the run's label is in the known-failure
+# list, or the test gave no result line). An unmutated run of every target
+# comes first, and a target that fails it gives no verdicts.
 
 set -uo pipefail
 
@@ -153,6 +153,7 @@ PY
 }
 
 # ---- verdict of one top-level test from the runner output
+# Without --long the runner labels each run by its test name alone.
 top_verdict() {
   local test="$1" log="$2"
   local status

@@ -14,6 +14,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN_FAIL = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
+UNIT = os.path.join(ROOT, "dv", "unit")
 
 # ============================================================================
 # Test list: name, build, seed, timeout in seconds, longer run
@@ -185,16 +186,28 @@ def test_list(long_run=False):
     return tests
 
 
+# An entry names the label of one run, as printed. Entries of the form
+# <unit>_<build>.<case> belong to the unit bench runners, which check them.
 def read_known_fail():
     known = {}
     if os.path.exists(KNOWN_FAIL):
         with open(KNOWN_FAIL) as f:
             for line in f:
                 text, _, reason = line.partition("#")
-                name = text.strip()
-                if name:
-                    known[name] = reason.strip()
+                label = text.strip()
+                if label:
+                    known[label] = reason.strip()
     return known
+
+
+def unit_entry(label):
+    bench, _, build = label.split(".", 1)[0].rpartition("_")
+    return build in ("full", "ap") and os.path.exists(os.path.join(UNIT, bench, f"run_{bench}.py"))
+
+
+def stale_entries(known):
+    labels = {t[5] for long_run in (False, True) for t in test_list(long_run)}
+    return sorted(label for label in known if label not in labels and not unit_entry(label))
 
 
 # ============================================================================
@@ -274,6 +287,10 @@ def main():
             print("unknown tests: " + " ".join(sorted(missing)))
             return 2
     known = read_known_fail()
+    stale = stale_entries(known)
+    if stale:
+        print("known failures that name no run: " + " ".join(stale))
+        return 2
 
     passed = failed = xfail = 0
     cpu_total = 0.0
@@ -288,7 +305,7 @@ def main():
         for future in futures:
             label, name, build, ok, reason, figures, elapsed, cpu = future.result()
             cpu_total += cpu
-            listed = name in known
+            listed = label in known
             if ok and not listed:
                 status = "PASS"
                 passed += 1

@@ -64,10 +64,14 @@ def run_build(binary, timeout, extra=(), env=None, plusargs=True):
 def run_tests(binaries, known, timeout, extra=()):
     passed = failed = unexpected = 0
     for binary in binaries:
+        build = os.path.basename(os.path.dirname(os.path.abspath(binary)))
+        cases = set()
         for name, ok, line in run_build(binary, timeout, extra):
             if name is None:
                 print(line)
-            elif ok:
+                continue
+            cases.add(name)
+            if ok:
                 passed += 1
                 print(line)
             else:
@@ -78,6 +82,14 @@ def run_tests(binaries, known, timeout, extra=()):
                     unexpected += 1
                     print(line)
             sys.stdout.flush()
+
+        # known failures of this build that name no case
+        cases -= {f"{build}.startup", f"{build}.exit"}
+        for label in sorted(known):
+            if label.startswith(build + ".") and label not in cases:
+                failed += 1
+                unexpected += 1
+                print(f"FAIL {label} (known failure that names no case)")
     print(f"{passed} passed, {failed} failed")
     return 1 if unexpected else 0
 
