@@ -332,7 +332,7 @@ void Model::State::reg_write(uint32_t offset, uint32_t wdata, uint8_t strb) {
       if (strobe0 && (wdata & 1u)) commit_pending = true;
       return;
     case kRegIrqStatus:
-      if (strobe0) irq_status &= ~(wdata & kMaskIrq);
+      irq_status &= ~(wdata & byte_mask(strb) & kMaskIrq);
       return;
     case kRegIrqEnable: irq_enable = merge(irq_enable, wdata, strb, kMaskIrq); return;
     case kRegUnderrunCnt: if (strobe0) underrun_cnt = 0; return;
