@@ -172,6 +172,14 @@ own tests.
        bus write meeting a loop update.
    * - ``header_check``
      - The C register header against the block through APB.
+   * - ``irq_clear_strobe``
+     - ADC_MISSING (byte 0) and ACK_IGNORED (byte 2) raised in TRAIN, then
+       cleared by writes of ones to ``IRQ_STATUS`` with each of the 16
+       ``pstrb_i`` values. Only the bits in bytes whose strobe is set clear
+       (Interface Specification, section 9.1). The test computes every read
+       from that rule on its own, besides the comparison with the model, and
+       checks ``irq_o`` with every bit enabled. An ignored acknowledge
+       reported in the access cycle of a clear of byte 2 keeps its bit.
    * - ``loops_data``, ``loops_data_clean``
      - AGC, DC and baseline-wander loops in TRAIN and DATA with a DC offset
        and a slow baseline ramp at the ADC. The loop states read over the

@@ -914,6 +914,97 @@ TB_TEST(coef_update_collision) {
 }
 
 // ============================================================================
+// Interrupt clears with byte strobes
+// ============================================================================
+
+// ADC_MISSING from three strobes with every pair invalid, then ACK_IGNORED
+// from one acknowledge without a request
+static void raise_missing_and_ack(Bench& b) {
+  const int64_t first = b.adc_vectors;
+  b.adc_drop = [first](int64_t vector) -> uint8_t { return vector >= first && vector < first + 3 ? 0xF : 0; };
+  b.run_strobes(3);
+  b.adc_drop = nullptr;
+
+  b.check(!b.out.fr_req, "fr_req_o high before the ignored acknowledge");
+  b.in.fr_ack = true;
+  b.step();
+  b.in.fr_ack = false;
+  b.run(30);
+}
+
+// Only the bytes with a set strobe are cleared, and only in the IRQ field.
+static uint32_t irq_after_clear(uint32_t status, uint32_t wdata, uint8_t strb) {
+  uint32_t bytes = 0;
+  for (int i = 0; i < 4; ++i)
+    if (strb & (1 << i)) bytes |= 0xFFu << (8 * i);
+  return status & ~(wdata & bytes & reg::kIrqAll);
+}
+
+static void expect_irq(Bench& b, uint32_t expected, const std::string& what) {
+  b.expect_read(reg::kIrqStatus, expected, what);
+  b.check(b.out.irq == (expected != 0), what + ": irq_o " + std::to_string(b.out.irq) + " with every bit enabled");
+}
+
+static uint32_t clear_with_strobes(Bench& b, uint32_t status, uint8_t strb) {
+  const ApbResult r = b.apb(true, reg::kIrqStatus, reg::kIrqAll, strb);
+  b.check(!r.error, "IRQ_STATUS write with strobes " + std::to_string(strb) + " returned PSLVERR");
+  return irq_after_clear(status, reg::kIrqAll, strb);
+}
+
+TB_TEST(irq_clear_strobe) {
+  const uint32_t both = reg::kIrqAdcMissing | reg::kIrqAckIgnored;
+  bring_up(b, kApBuild ? k5G : k10G);
+  b.write(reg::kIrqEnable, reg::kIrqAll);
+  b.set_mode(kTrain);
+  b.run_strobes(4);
+
+  // byte 0 alone, then byte 2 alone
+  raise_missing_and_ack(b);
+  uint32_t expected = both;
+  expect_irq(b, expected, "IRQ_STATUS after a missing vector and an ignored acknowledge");
+  expected = clear_with_strobes(b, expected, 0x1);
+  expect_irq(b, expected, "IRQ_STATUS after a write of ones with strobes 0x1");
+
+  raise_missing_and_ack(b);
+  expected = both;
+  expect_irq(b, expected, "IRQ_STATUS with both bits raised again");
+  expected = clear_with_strobes(b, expected, 0x4);
+  expect_irq(b, expected, "IRQ_STATUS after a write of ones with strobes 0x4");
+
+  // every strobe value
+  for (uint8_t strb = 0; strb < 16; ++strb) {
+    raise_missing_and_ack(b);
+    expected |= both;
+    expect_irq(b, expected, "IRQ_STATUS before the write with strobes " + std::to_string(strb));
+    expected = clear_with_strobes(b, expected, strb);
+    expect_irq(b, expected, "IRQ_STATUS after a write of ones with strobes " + std::to_string(strb));
+  }
+
+  // An acknowledge in the setup cycle is reported in the access cycle of a
+  // clear of byte 2, and the event wins.
+  raise_missing_and_ack(b);
+  expected |= both;
+  b.in.psel = true;
+  b.in.penable = false;
+  b.in.pwrite = true;
+  b.in.paddr = reg::kIrqStatus;
+  b.in.pwdata = reg::kIrqAll;
+  b.in.pstrb = 0x4;
+  b.in.fr_ack = true;
+  b.step();
+  b.in.fr_ack = false;
+  b.in.penable = true;
+  b.step();
+  b.check(b.out.pready && !b.out.pslverr, "IRQ_STATUS write did not complete in its first access cycle");
+  b.in.psel = false;
+  b.in.penable = false;
+  b.run(2);
+  expect_irq(b, expected, "IRQ_STATUS after a clear of byte 2 in the cycle of an ignored acknowledge");
+  expected = clear_with_strobes(b, expected, 0x4);
+  expect_irq(b, expected, "IRQ_STATUS after a clear of byte 2 with no event");
+}
+
+// ============================================================================
 // Register header
 // ============================================================================
 

@@ -73,10 +73,12 @@ def test_list(long_run=False):
     add("reset_held_apb", seed=8)
     add("rate_change", seed=8)
     add("rate_change_ap", build="ap", seed=8)
-    for name in ("apb_protocol", "reg_reset_values", "commit_rates", "coef_rw", "coef_update_collision", "header_check"):
+    for name in ("apb_protocol", "reg_reset_values", "commit_rates", "coef_rw", "coef_update_collision", "header_check",
+                 "irq_clear_strobe"):
         add(name, seed=9)
     add("commit_b2b", seed=9)
-    for name in ("reg_reset_values_ap", "commit_rates_ap", "commit_b2b_ap", "coef_rw_ap", "header_check_ap"):
+    for name in ("reg_reset_values_ap", "commit_rates_ap", "commit_b2b_ap", "coef_rw_ap", "header_check_ap",
+                 "irq_clear_strobe_ap"):
         add(name, build="ap", seed=9)
     for name in ("loops_data", "loops_data_clean", "flags_counts", "counter_saturation", "sat_sources", "rate_change_data"):
         add(name, seed=11)
