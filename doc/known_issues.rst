@@ -89,6 +89,14 @@ list is the authority, and this section groups its entries.
        which the test also checks and which every rate meets. The taps are
        still settling (the errors fall two- to threefold from 40,000 to
        48,000 symbols), and a longer QCAN was not tried.
+   * - ``irq_clear_strobe``, ``irq_clear_strobe_ap``
+     - A write of 0x000FFFFF to ``IRQ_STATUS`` with ``pstrb_i`` 0x1 clears
+       ACK_IGNORED (bit 17, byte 2) as well as ADC_MISSING, so the read after
+       the test's first partial clear gives 0 against 0x00020000 in both
+       builds. The design clears on ``pstrb_i[0]`` with the whole write data,
+       while the Interface Specification, section 9.1, keeps the bytes whose
+       strobe is clear. The later steps of the test have not run on this
+       design.
 
 3 Missed targets and open weaknesses
 ====================================
