@@ -940,9 +940,9 @@ static uint32_t irq_after_clear(uint32_t status, uint32_t wdata, uint8_t strb) {
   return status & ~(wdata & bytes & reg::kIrqAll);
 }
 
-static void expect_irq(Bench& b, uint32_t expected, const std::string& what) {
+static void expect_irq(Bench& b, uint32_t expected, uint32_t enabled, const std::string& what) {
   b.expect_read(reg::kIrqStatus, expected, what);
-  b.check(b.out.irq == (expected != 0), what + ": irq_o " + std::to_string(b.out.irq) + " with every bit enabled");
+  b.check(b.out.irq == ((expected & enabled) != 0), what + ": irq_o " + std::to_string(b.out.irq));
 }
 
 static uint32_t clear_with_strobes(Bench& b, uint32_t status, uint8_t strb) {
@@ -953,37 +953,41 @@ static uint32_t clear_with_strobes(Bench& b, uint32_t status, uint8_t strb) {
 
 TB_TEST(irq_clear_strobe) {
   const uint32_t both = reg::kIrqAdcMissing | reg::kIrqAckIgnored;
+  uint32_t enabled = reg::kIrqAll;
   bring_up(b, kApBuild ? k5G : k10G);
-  b.write(reg::kIrqEnable, reg::kIrqAll);
+  b.write(reg::kIrqEnable, enabled);
   b.set_mode(kTrain);
   b.run_strobes(4);
 
   // byte 0 alone, then byte 2 alone
   raise_missing_and_ack(b);
   uint32_t expected = both;
-  expect_irq(b, expected, "IRQ_STATUS after a missing vector and an ignored acknowledge");
+  expect_irq(b, expected, enabled, "IRQ_STATUS after a missing vector and an ignored acknowledge");
   expected = clear_with_strobes(b, expected, 0x1);
-  expect_irq(b, expected, "IRQ_STATUS after a write of ones with strobes 0x1");
+  expect_irq(b, expected, enabled, "IRQ_STATUS after a write of ones with strobes 0x1");
 
   raise_missing_and_ack(b);
   expected = both;
-  expect_irq(b, expected, "IRQ_STATUS with both bits raised again");
+  expect_irq(b, expected, enabled, "IRQ_STATUS with both bits raised again");
   expected = clear_with_strobes(b, expected, 0x4);
-  expect_irq(b, expected, "IRQ_STATUS after a write of ones with strobes 0x4");
+  expect_irq(b, expected, enabled, "IRQ_STATUS after a write of ones with strobes 0x4");
 
   // every strobe value
   for (uint8_t strb = 0; strb < 16; ++strb) {
     raise_missing_and_ack(b);
     expected |= both;
-    expect_irq(b, expected, "IRQ_STATUS before the write with strobes " + std::to_string(strb));
+    expect_irq(b, expected, enabled, "IRQ_STATUS before the write with strobes " + std::to_string(strb));
     expected = clear_with_strobes(b, expected, strb);
-    expect_irq(b, expected, "IRQ_STATUS after a write of ones with strobes " + std::to_string(strb));
+    expect_irq(b, expected, enabled, "IRQ_STATUS after a write of ones with strobes " + std::to_string(strb));
   }
 
   // An acknowledge in the setup cycle is reported in the access cycle of a
-  // clear of byte 2, and the event wins.
+  // clear of byte 2, and the event wins. irq_o follows ACK_IGNORED alone
+  // here, so a clear that took effect for one cycle would show on it.
   raise_missing_and_ack(b);
   expected |= both;
+  enabled = reg::kIrqAckIgnored;
+  b.write(reg::kIrqEnable, enabled);
   b.in.psel = true;
   b.in.penable = false;
   b.in.pwrite = true;
@@ -998,10 +1002,13 @@ TB_TEST(irq_clear_strobe) {
   b.check(b.out.pready && !b.out.pslverr, "IRQ_STATUS write did not complete in its first access cycle");
   b.in.psel = false;
   b.in.penable = false;
-  b.run(2);
-  expect_irq(b, expected, "IRQ_STATUS after a clear of byte 2 in the cycle of an ignored acknowledge");
+  for (int i = 1; i <= 3; ++i) {
+    b.step();
+    b.check(b.out.irq, "irq_o low " + std::to_string(i) + " cycles after a clear of byte 2 in the cycle of an ignored acknowledge");
+  }
+  expect_irq(b, expected, enabled, "IRQ_STATUS after a clear of byte 2 in the cycle of an ignored acknowledge");
   expected = clear_with_strobes(b, expected, 0x4);
-  expect_irq(b, expected, "IRQ_STATUS after a clear of byte 2 with no event");
+  expect_irq(b, expected, enabled, "IRQ_STATUS after a clear of byte 2 with no event");
 }
 
 // ============================================================================
