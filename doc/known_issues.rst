@@ -437,6 +437,18 @@ weaknesses found by probes and by reasoning.
        removes signals still compile the whole model again, because every
        generated file includes the headers of every class, and the
        verilation of the whole design for each top-level row is unchanged.
+   * - Cover point ``c_irq_clear_event``
+     - Its bind into ``dk_regs`` connects ``irq_clear`` and ``irq_event``,
+       which ``dk_regs`` does not declare, because the interrupt status is
+       kept in ``dk_stats``. Verilator creates both as undriven implicit nets
+       (IMPLICIT and UNDRIVEN warnings of ``verilator --lint-only -Wall`` on
+       the RTL with the files of ``dv/cov``, which the coverage build
+       suppresses with ``-Wno-lint``), so the point can never be hit. On a
+       coverage build of the full harness it stayed at 0 in
+       ``irq_clear_strobe`` and ``recov_regs``, which both clear an interrupt
+       bit in the cycle of its event, and in a probe that held an event in
+       every cycle of three clears. The bind must name the clear and event
+       signals of ``dk_stats``.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis
