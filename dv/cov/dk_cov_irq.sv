@@ -12,7 +12,7 @@ module dk_cov_irq (
 
 endmodule
 
-bind dk_regs dk_cov_irq u_cov_irq (
+bind dk_stats dk_cov_irq u_cov_irq (
   .clk_i         (clk_i),
   .rst_ni        (rst_ni),
   .clear_event_i (|(irq_clear & irq_event))
