@@ -17,7 +17,8 @@ all: lint elab test
 # Lint
 # ============================================================================
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+      $(addprefix lint-reset-,$(BUILDS))
 
 lint-verilator-%:
 	verilator --lint-only -Wall $(INCDIRS) $($*_PARAM) --top-module dk_dsp \
@@ -25,6 +26,13 @@ lint-verilator-%:
 
 lint-slang-%:
 	slang --quiet $(INCDIRS) $($*_PARAM) --top dk_dsp $(SOURCES)
+
+# The reset nets may reach asynchronous flop pins only. The check runs on the
+# flattened synthesis view, because the SYNCASYNCNET lint of Verilator misses
+# a combinational use of the reset and judges each net by one use alone.
+lint-reset-%:
+	@mkdir -p $(BUILD_DIR)
+	yosys -q -l $(BUILD_DIR)/lint_reset_$*.log -p "script syn/elab_check.ys blackbox; read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script rtl/lint/reset_loads.ys"
 
 # ============================================================================
 # Elaboration
