@@ -10,10 +10,7 @@ module dk_ckpt
   parameter bit ApBuild = 1'b0
 ) (
   input logic  clk_i,
-  // assertions disable on the reset, which Verilator counts as a synchronous use
-  /* verilator lint_off SYNCASYNCNET */
   input logic  rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
   input logic  run_i,
   input ctrl_t ctrl_i,
 

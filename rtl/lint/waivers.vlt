@@ -8,6 +8,10 @@
 // specification; a build or a lint of one unit uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*/dk_pkg.sv"
 
-// The synchronized reset also disables the concurrent assertions, which
-// counts as a synchronous use of the reset net in this lint.
-lint_off -rule SYNCASYNCNET -file "*/dk_rst_sync.sv"
+// The two synchronizer stages are one vector, so Verilator sees the first
+// stage read on the clock by the last stage and by the run copy while the
+// last stage clears flops asynchronously. The disable iff and $past of the
+// assertions also sample this reset on the clock. Verilator reports the net
+// once, so the entry hides every synchronous use of the reset, and data uses
+// are caught by the reset load check (lint-reset) instead.
+lint_off -rule SYNCASYNCNET -file "*/dk_rst_sync.sv" -match "*u_rst_sync.sync_q'*"

@@ -11,10 +11,7 @@ module dk_thp
   localparam int unsigned Lanes = lanes_of(ApBuild)
 ) (
   input  logic                                      clk_i,
-  // the assertion macros also sample the reset, in disable iff
-  /* verilator lint_off SYNCASYNCNET */
   input  logic                                      rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
   input  logic                                      run_i,
   input  ctrl_t                                     ctrl_i,
   input  mode_e                                     mode_i,
