@@ -50,17 +50,22 @@ def main():
 
     # declarations and instance
     for direction, w, name in ports:
-        kind = "reg " if direction == "input" else "wire"
+        kind = "reg " if direction == "input" and name != "run_i" else "wire"
         text.append(f"  {kind} [{w - 1}:0] {name};")
     text.append(f"  dk_{unit} dut (")
     text.append(",\n".join(f"    .{name}({name})" for _, _, name in ports))
     text.append("  );")
 
+    # The run copy of the reset rises at the same edge as the synchronized
+    # reset in dk_rst_sync, so it follows the testbench reset and is not random.
+    if any(direction == "input" and name == "run_i" for direction, _, name in ports):
+        text.append("  assign run_i = rst_ni;")
+
     # known random inputs, clock and reset left to the testbench
     text.append("  task automatic drive_inputs;")
     text.append("    begin")
     for direction, w, name in ports:
-        if direction == "input" and name not in ("clk_i", "rst_ni"):
+        if direction == "input" and name not in ("clk_i", "rst_ni", "run_i"):
             words = (w + 31) // 32
             text.append(f"      {name} = {{{', '.join(['$urandom'] * words)}}};")
     text.append("    end")

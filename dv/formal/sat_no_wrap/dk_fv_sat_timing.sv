@@ -38,11 +38,13 @@ module dk_fv_sat_timing
 
   assign cbus_idle = '0;
 
+  // the run input follows the reset, as dk_rst_sync drives both alike
   dk_timing #(
     .ApBuild (ApBuild)
   ) u_timing (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .run_i          (rst_ni),
     .rate_i         (rate_i),
     .mode_i         (mode_i),
     .master_i       (master_i),

@@ -309,12 +309,15 @@ class DesignPort {
     top_ = std::make_unique<Vdk_ckpt>(ctx_.get(), "top");
     top_->clk_i = 0;
     top_->rst_ni = 1;
+    top_->run_i = 1;
     top_->eval();
   }
 
   CkptOut drive(const CkptIn& in) {
     top_->clk_i = 0;
     top_->rst_ni = in.rst_n;
+    // dk_rst_sync raises its run copy with the synchronized reset
+    top_->run_i = in.rst_n;
     top_->ctrl_i = uint8_t((in.strobe ? 32 : 0) | (in.flush ? 16 : 0) | ((in.rate & 3) << 2) | (in.mode & 3));
     top_->apb_req_i = pack(in.apb);
     top_->diag_req_i = (uint32_t(in.diag.valid) << 13) | (in.diag.addr & 0x1FFF);

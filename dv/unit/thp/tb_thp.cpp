@@ -174,12 +174,15 @@ class DesignPort {
     // start with reset released so that the first assertion is an edge
     top_->clk_i = 0;
     top_->rst_ni = 1;
+    top_->run_i = 1;
     top_->eval();
   }
 
   ThpOut drive(const ThpIn& in, uint8_t ctrl) {
     top_->clk_i = 0;
     top_->rst_ni = in.rst_n;
+    // dk_rst_sync raises its run copy with the synchronized reset
+    top_->run_i = in.rst_n;
     top_->ctrl_i = ctrl;
     top_->mode_i = uint8_t(in.mode_i);
     // the supervisor's set is exercised by the top-level recovery tests
