@@ -18,7 +18,7 @@ all: lint elab test
 # ============================================================================
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-      $(addprefix lint-reset-,$(BUILDS))
+      $(addprefix lint-cov-,$(BUILDS))
 
 lint-verilator-%:
 	verilator --lint-only -Wall $(INCDIRS) $($*_PARAM) --top-module dk_dsp \
@@ -27,12 +27,11 @@ lint-verilator-%:
 lint-slang-%:
 	slang --quiet $(INCDIRS) $($*_PARAM) --top dk_dsp $(SOURCES)
 
-# The reset nets may reach asynchronous flop pins only. The check runs on the
-# flattened synthesis view, because the SYNCASYNCNET lint of Verilator misses
-# a combinational use of the reset and judges each net by one use alone.
-lint-reset-%:
-	@mkdir -p $(BUILD_DIR)
-	yosys -q -l $(BUILD_DIR)/lint_reset_$*.log -p "script syn/elab_check.ys blackbox; read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script rtl/lint/reset_loads.ys"
+# The cover points bind into the RTL by signal name, and the coverage build
+# hides lint warnings, so a name that the bound module lacks is caught here.
+lint-cov-%:
+	verilator --lint-only -Wno-lint -Wno-style -Wwarn-IMPLICIT -Wwarn-UNDRIVEN $(INCDIRS) $($*_PARAM) \
+	  --top-module dk_dsp rtl/lint/waivers.vlt $(SOURCES) $(wildcard dv/cov/*.sv)
 
 # ============================================================================
 # Elaboration
@@ -42,7 +41,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)
-	yosys -q -l $(BUILD_DIR)/elab_$*.log -p "script syn/elab_check.ys blackbox; read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script syn/elab_check.ys check"
+	yosys -q -l $(BUILD_DIR)/elab_$*.log -p "script syn/elab_check.ys blackbox; read_slang $(INCDIRS) -D SYNTHESIS $($*_PARAM) --top dk_dsp $(SOURCES); script syn/elab_check.ys check; script syn/reset_loads.ys"
 
 # ============================================================================
 # Tests

@@ -13,5 +13,5 @@ lint_off -rule UNUSEDPARAM -file "*/dk_pkg.sv"
 // last stage clears flops asynchronously. The disable iff and $past of the
 // assertions also sample this reset on the clock. Verilator reports the net
 // once, so the entry hides every synchronous use of the reset, and data uses
-// are caught by the reset load check (lint-reset) instead.
+// are caught by the reset load check of make elab instead.
 lint_off -rule SYNCASYNCNET -file "*/dk_rst_sync.sv" -match "*u_rst_sync.sync_q'*"

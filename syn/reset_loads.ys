@@ -2,10 +2,10 @@
 # reset_loads.ys : reset nets reach asynchronous flop pins only
 # ============================================================================
 
-# Runs after read_slang of the synthesis view. The design is flattened, so a
-# reset net is one net from its flop to every pin that it reaches. The front
-# end leaves no processes, so every flop is a cell here, and opt_clean removes
-# the unused conditions of the reset branches.
+# Runs after the checks of elab_check.ys, on the same synthesis view. The
+# design is flattened, so a reset net is one net from its flop to every pin
+# that it reaches. No processes are left, so every flop is a cell here, and
+# opt_clean removes the unused conditions of the reset branches.
 
 hierarchy -check -top dk_dsp
 select -assert-none p:*
