@@ -5,10 +5,10 @@
 #
 # Usage: syn/pnr.sh [unit ...]
 # Runs the units one after the other, each in PNR_DIR/<unit> (default
-# dk_pnr in the temporary folder), at nice 10 on NUM_CORES cores (default
-# 2), then prints the summary of syn/pnr_report.py. PNR_SRC selects the
-# source tree to lay out (default this repository). A failing run fails
-# the script.
+# dk_pnr in the temporary folder), or in PNR_DIR/ap/<unit> for the ap build
+# (UNIT_AP=1), at nice 10 on NUM_CORES cores (default 2), then prints the
+# summary of syn/pnr_report.py. PNR_SRC selects the source tree to lay out
+# (default this repository). A failing run fails the script.
 
 set -uo pipefail
 
@@ -16,6 +16,7 @@ repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 src=$(realpath "${PNR_SRC:-$repo}")
 root=$(realpath -m "${PNR_DIR:-${TMPDIR:-/tmp}/dk_pnr}")
 cores=${NUM_CORES:-2}
+ap=${UNIT_AP:-0}
 units=("$@")
 # dk_ffe is beyond these machines whole, so its five parts stand in for it
 (( ${#units[@]} == 0 )) && units=(slicer rxcond super regs ckpt diag timing dfe next echo thp_pair
@@ -28,14 +29,20 @@ case $root in
     ;;
 esac
 
+case $ap in
+  0) build=$root;    report=() ;;
+  1) build=$root/ap; report=(--ap) ;;
+  *) echo "pnr.sh: UNIT_AP must be 0 or 1, not $ap" >&2; exit 1 ;;
+esac
+
 status=0
 for unit in "${units[@]}"; do
   unit=${unit#dk_}
-  work=$root/$unit
+  work=$build/$unit
   mkdir -p "$work"
   echo "pnr.sh: $unit in $work"
   if ! (cd "$work" && nice -n 10 make -f "$FLOW_HOME/Makefile" \
-          "DESIGN_CONFIG=$repo/syn/pnr/config.mk" "UNIT=$unit" \
+          "DESIGN_CONFIG=$repo/syn/pnr/config.mk" "UNIT=$unit" "UNIT_AP=$ap" \
           "PNR_SRC=$src" "WORK_HOME=$work" "NUM_CORES=$cores" \
           > "$work/flow.log" 2>&1); then
     echo "pnr.sh: $unit failed, see $work/flow.log" >&2
@@ -43,5 +50,5 @@ for unit in "${units[@]}"; do
   fi
 done
 
-python3 "$repo/syn/pnr_report.py" "$root" "${units[@]}" || status=1
+python3 "$repo/syn/pnr_report.py" "${report[@]}" "$root" "${units[@]}" || status=1
 exit $status

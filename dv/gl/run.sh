@@ -7,16 +7,23 @@
 # GL_NETLIST names the netlist. Without it the routed netlist of syn/pnr.sh
 # (in PNR_DIR) is taken, else the synthesized one of syn/run_unit.sh (in
 # SYN_DIR) at the layout size, else at full size, each at its script's
-# default. No netlist, a build error or a missing PASS line fails the check.
+# default and of the build that UNIT_AP selects. No netlist, a build error
+# or a missing PASS line fails the check.
 
 set -euo pipefail
 
 repo=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 unit=${1#dk_}
 tmp=${TMPDIR:-/tmp}
-pnr=${PNR_DIR:-$tmp/dk_pnr}/$unit/results/asap7/dk_$unit/base/6_final.v
-layout=${SYN_DIR:-$tmp/dk_syn/${unit}_layout}/results/asap7/dk_$unit/base/1_2_yosys.v
-syn=${SYN_DIR:-$tmp/dk_syn/$unit}/results/asap7/dk_${unit}_ap0/base/1_2_yosys.v
+ap=${UNIT_AP:-0}
+case $ap in
+  0) pnr_build=${PNR_DIR:-$tmp/dk_pnr};    design=dk_$unit ;;
+  1) pnr_build=${PNR_DIR:-$tmp/dk_pnr}/ap; design=dk_${unit}_ap ;;
+  *) echo "gl-reset: UNIT_AP must be 0 or 1, not $ap" >&2; exit 1 ;;
+esac
+pnr=$pnr_build/$unit/results/asap7/$design/base/6_final.v
+layout=${SYN_DIR:-$tmp/dk_syn/${unit}_layout}/results/asap7/$design/base/1_2_yosys.v
+syn=${SYN_DIR:-$tmp/dk_syn/$unit}/results/asap7/dk_${unit}_ap$ap/base/1_2_yosys.v
 
 netlist=${GL_NETLIST:-}
 if [[ -z $netlist ]]; then

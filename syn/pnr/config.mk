@@ -10,6 +10,13 @@ PNR_SRC ?= $(abspath $(PNR_DIR)/../..)
 # pair's precoder of dk_thp)
 UNIT    ?= slicer
 
+# build: 0 full, 1 ap
+UNIT_AP ?= 0
+
+ifeq ($(filter 0 1,$(UNIT_AP)),)
+$(error config.mk: UNIT_AP must be 0 or 1, not $(UNIT_AP))
+endif
+
 # ============================================================================
 # Unit sizes
 # ============================================================================
@@ -30,25 +37,30 @@ UNIT    ?= slicer
 # and lane sum of the update (ffe_grad), the update tags and passes
 # (ffe_lms), the taps with their presets, bus port and tap write (ffe_coef)
 # and the adjoint (ffe_adjoint). ffe_lms has no lane parameter.
-size_rxcond   := ApBuild 0
-size_slicer   := ApBuild 0
-size_timing   := ApBuild 0
-size_regs     := ApBuild 0
-size_super    := ApBuild 0
-size_ckpt     := ApBuild 0
-size_diag     := ApBuild 0
+# The ap build has one lane where the full build has two, so the parts
+# that take a lane count get 1 there. dk_ffe_lms has no lane parameter and
+# no build parameter, and is the same logic in both builds.
+lanes := $(if $(filter 1,$(UNIT_AP)),1,2)
 
-size_echo     := ApBuild 0 EchoTaps 8
-size_next     := ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1
-size_thp_pair := Lanes 2 Taps 4
-size_dfe      := ApBuild 0 Taps 22
-size_ffe      := ApBuild 0 Taps 8
+size_rxcond   := ApBuild $(UNIT_AP)
+size_slicer   := ApBuild $(UNIT_AP)
+size_timing   := ApBuild $(UNIT_AP)
+size_regs     := ApBuild $(UNIT_AP)
+size_super    := ApBuild $(UNIT_AP)
+size_ckpt     := ApBuild $(UNIT_AP)
+size_diag     := ApBuild $(UNIT_AP)
 
-size_ffe_filt    := Lanes 2 Taps 8
-size_ffe_grad    := Lanes 2 Taps 8
+size_echo     := ApBuild $(UNIT_AP) EchoTaps 8
+size_next     := ApBuild $(UNIT_AP) NextTaps 8 EchoTaps 8 Cancellers 1
+size_thp_pair := Lanes $(lanes) Taps 4
+size_dfe      := ApBuild $(UNIT_AP) Taps 22
+size_ffe      := ApBuild $(UNIT_AP) Taps 8
+
+size_ffe_filt    := Lanes $(lanes) Taps 8
+size_ffe_grad    := Lanes $(lanes) Taps 8
 size_ffe_lms     := Taps 8
-size_ffe_coef    := Lanes 2 Taps 8
-size_ffe_adjoint := Lanes 2 Taps 8
+size_ffe_coef    := Lanes $(lanes) Taps 8
+size_ffe_adjoint := Lanes $(lanes) Taps 8
 
 ifeq ($(origin size_$(UNIT)),undefined)
 $(error config.mk: no layout size for unit $(UNIT))
@@ -60,7 +72,7 @@ endif
 
 export PLATFORM             = asap7
 export DESIGN_NAME          = dk_$(UNIT)
-export DESIGN_NICKNAME      = dk_$(UNIT)
+export DESIGN_NICKNAME      = dk_$(UNIT)$(if $(filter 1,$(UNIT_AP)),_ap)
 
 export VERILOG_FILES        = $(addprefix $(PNR_SRC)/,$(shell grep -E '^rtl/' $(PNR_SRC)/rtl/dk_dsp.f))
 export VERILOG_INCLUDE_DIRS = $(PNR_SRC)/rtl/pkg

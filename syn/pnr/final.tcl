@@ -1,5 +1,5 @@
 # ============================================================================
-# final.tcl : per-corner slack and routing figures after the final report
+# final.tcl : slack, routing and constraint figures after the final report
 # ============================================================================
 
 set report [open $::env(REPORTS_DIR)/6_pnr.rpt w]
@@ -42,5 +42,56 @@ foreach net [$block getNets] {
   }
 }
 puts $report [format "unrouted  %d" $unrouted]
+
+# constraints in force, read back from the timer
+set sdc_file $::env(REPORTS_DIR)/6_pnr.sdc
+write_sdc -no_timestamp $sdc_file
+set uncertainty [dict create setup 0.0 hold 0.0]
+set driven      [dict create]
+set loaded      [dict create]
+set sdc [open $sdc_file r]
+while {[gets $sdc line] >= 0} {
+  set ports {}
+  if {[regexp {\[get_ports \{([^\}]*)\}\]} $line -> names]} {
+    set ports $names
+  }
+  if {[regexp {^set_clock_uncertainty\s+(-setup\s+|-hold\s+)?([-0-9.e]+)} $line -> check value]} {
+    set checks [string trim [string trimleft $check -]]
+    if {$checks eq ""} {
+      set checks {setup hold}
+    }
+    foreach check $checks {
+      dict set uncertainty $check $value
+    }
+  } elseif {[string match "set_driving_cell *" $line]} {
+    foreach name $ports {
+      dict set driven $name 1
+    }
+  } elseif {[regexp {^set_load\s+(-pin_load\s+|-wire_load\s+)?([-0-9.e]+)} $line -> kind value]} {
+    if {$value > 0} {
+      foreach name $ports {
+        dict set loaded $name 1
+      }
+    }
+  }
+}
+close $sdc
+
+set undriven 0
+foreach port [all_inputs -no_clocks] {
+  if {![dict exists $driven [get_full_name $port]]} {
+    incr undriven
+  }
+}
+set unloaded 0
+foreach port [all_outputs] {
+  if {![dict exists $loaded [get_full_name $port]]} {
+    incr unloaded
+  }
+}
+puts $report [format "uncertainty setup %.1f" [dict get $uncertainty setup]]
+puts $report [format "uncertainty hold  %.1f" [dict get $uncertainty hold]]
+puts $report [format "undriven  %d" $undriven]
+puts $report [format "unloaded  %d" $unloaded]
 
 close $report
