@@ -140,8 +140,8 @@ failing that, both packages into a virtual environment under `build/venv`.
 
 | Target | Does |
 |--------|------|
-| `make lint` | Verilator `-Wall` and slang on both builds, and a Yosys check that every reset net reaches asynchronous flop pins only |
-| `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on both builds, and a Verilator check that every cover point bind names signals of its module |
+| `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net, and every reset net on asynchronous flop pins only |
 | `make test` | Model self-checks, the `dk_thp`, `dk_ckpt` and `dk_recov` unit cases, the `dk_ckpt` and `dk_recov` bench self-tests and the top-level tests, every output compared with the bit-exact model |
 | `make formal` | The SymbiYosys proofs of `dv/formal`, each followed by a Verilator testbench of the same properties |
 | `make coverage` | `make test` on coverage builds, then line, branch and cover point figures of the RTL, failing below 90 % or on an unhit cover point |
