@@ -92,4 +92,18 @@ if {[string match thp* "$unit"] && [llength \$loop] > 0} {
   puts "precoder loop (paths ending at the X and fold-index registers):"
   report_checks -path_delay max -to \$loop -format end -digits 1
 }
+
+# run gate of the reset synchronizer
+set run [get_ports -quiet run_i]
+if {[llength \$run] > 0} {
+  puts "paths from run_i to outputs:"
+  report_checks -path_delay max -from \$run -to [all_outputs] -group_path_count 10 -format end -digits 1
+  puts "paths from run_i to registers:"
+  report_checks -path_delay max -from \$run -to [all_registers -data_pins] -group_path_count 1 -format end -digits 1
+  set stage [get_cells -quiet s1_*]
+  if {[string match thp* "$unit"] && [llength \$stage] > 0} {
+    puts "paths from run_i through the strobe to the stage-1 registers:"
+    report_checks -path_delay max -from \$run -to \$stage -format end -digits 1
+  }
+}
 STA
