@@ -259,8 +259,10 @@ weaknesses found by probes and by reasoning.
    * - Echo and NEXT update saturation timing
      - Every signal that goes from one unit to another leaves its unit from
        a register. The update saturation of the echo and NEXT cancellers
-       passes one more OR gate before its register than before, and no
-       ``make synth`` run of ``dk_echo`` or ``dk_next`` has timed it.
+       passes one more OR gate before its register than before. Their ap
+       build (``make syn-echo UNIT_AP=1``, ``make syn-next UNIT_AP=1``) and
+       layout sizes time it, and no full-build run of ``dk_echo`` or
+       ``dk_next`` has.
    * - Register values of the directed adaptive tests
      - The ``adapt_<length>m_<rate>`` tests train with every register at its
        reset value. The directed tests program the values they need, each
@@ -383,18 +385,58 @@ weaknesses found by probes and by reasoning.
        that wide step fields are carried to the cancellers only through the
        comparison with the model, not through its own figure.
    * - Full-size synthesis
-     - ``make synth`` finished its full-build run of ``dk_echo`` (807,557
-       cells, +290 ps) in an earlier release, after 2.5 to 3.5 hours in
-       technology mapping, before the shared reducer and the registered
-       saturation events. The whole ``dk_thp`` and then ``dk_next`` were run
-       again in the full build on the RTL of release 1.0 and gave 916,296
-       cells at +209.4 ps and 608,916 cells at +242.4 ps (README). A run of
-       ``dk_echo`` on the RTL with the cable diagnostics was stopped after
-       about two hours in technology mapping to free the machine, so its
-       figure is still the older one. The remaining full-build runs were stopped unfinished, so those
-       units have figures from ``make syn-<unit>`` only (README). In the ap
-       build, only ``dk_echo``, ``dk_next``, the whole ``dk_thp``,
-       ``dk_ckpt``, ``dk_super`` and ``dk_regs`` have figures.
+     - The full build of five units has not been synthesized under the
+       present synthesis SDC (60 ps setup uncertainty, input drive, output
+       load and the reset exception only at the asynchronous pins), because
+       each takes hours in technology mapping. Their last figures were taken
+       under the earlier SDC on earlier RTL and are listed in the table
+       below. Every other unit in the full build and every unit in the ap
+       build has figures under the present SDC (README).
+
+       .. list-table:: Full build not re-timed under the present SDC
+          :header-rows: 1
+          :widths: 30 15 15 40
+
+          * - Unit
+            - Cells
+            - Slack
+            - Run
+          * - ``dk_echo``
+            - 807,557
+            - +290 ps
+            - ``make synth``, earlier release, before the shared reducer
+              and the registered saturation events
+          * - ``dk_next``
+            - 608,916
+            - +242.4 ps
+            - ``make syn-next``, release 1.0
+          * - ``dk_ffe``
+            - 363,068
+            - +322 ps
+            - ``make syn-ffe``
+          * - ``dk_thp`` (whole)
+            - 916,296
+            - +209.4 ps
+            - ``make syn-thp THP_TOP=dk_thp``, release 1.0
+          * - ``dk_thp_pair``
+            - 252,655
+            - +204 ps
+            - ``make syn-thp``
+
+       A run of ``dk_echo`` on the RTL with the cable diagnostics was
+       stopped after about two hours in technology mapping. The replica
+       trees alone (``dk_canc_fir``) and the layout sizes of ``dk_dfe`` at
+       20, 24 and 28 taps, of ``dk_next`` with three cancellers and of
+       ``dk_thp_pair`` with 8 taps were not run again either.
+   * - Reset recovery before placement
+     - The layout SDC times the reset at the asynchronous pins, and
+       synthesis leaves the reset net unbuffered behind the
+       ``BUFx2_ASAP7_75t_R`` cell that drives ``rst_ni``. At the layout size
+       before placement, the recovery checks fail in ``dk_echo``
+       (-1,219 ps), ``dk_dfe`` (-2,810 ps), ``dk_ffe`` (-10,391 ps),
+       ``dk_ffe_filt`` (-1,465 ps), ``dk_ffe_grad`` (-1,478 ps) and
+       ``dk_ffe_lms`` (-858 ps) (README, Layout). These checks are met only
+       if layout buffers the net, and only the routed figures show it.
    * - CI time
      - A run of ``.ci/run`` on a clean clone limited to two cores passed in
        88 min 20 s, within the two-core limit of 100 minutes, and took 168.5

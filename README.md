@@ -322,63 +322,82 @@ with `GUARD_STATUS`, `GUARD_FAIL_CNT` and `RESTART_CNT` at 0 and
 
 The table below lists synthesis and slow-corner timing at 2.5 ns, full
 build (synthesis and static timing with ideal clocks and 500 ps port budgets,
-before placement). Per-pair units are one pair, and the make target that
-measured each figure is given.
+before placement). Per-pair units are one pair. The SDC column tells which
+synthesis constraints the run was taken under. The present SDC
+(`syn/constraint.sdc`) takes 60 ps of setup and 20 ps of hold uncertainty,
+drives every input through a `BUFx2_ASAP7_75t_R` cell, loads every output
+with 10 fF and excludes paths from `rst_ni` only where they end at the
+asynchronous pins of registers. The earlier SDC had no uncertainty, drive or
+load and excluded every path from `rst_ni`.
 
-| Unit | Cells | Worst setup slack | Worst path | Make target |
-|------|-------|-------------------|------------|-------------|
-| `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | `make synth` |
-| `dk_next` (one pair, three 64-tap cancellers) | 608,916 | +242 ps | `ctrl_i` (rate) to a product register | `make syn-next` |
-| `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 363,068 | +322 ps | a preconditioner pass register through the next pass | `make syn-ffe` |
-| `dk_thp` (whole, four pairs) | 916,296 | +209 ps | an accumulator tap register to a DAC code register | `make syn-thp THP_TOP=dk_thp` |
-| `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | `make syn-thp` |
-| `dk_dfe` (with presets and the gain measure) | 57,749 | +566 ps | `ffe_valid_i` through the feedback tree | `make syn-dfe` |
-| `dk_timing` | 41,892 | +277 ps | `tim_y_i` to the detector product register | `make syn-timing` |
-| `dk_super` (with the recovery part, the export guard and the export abort on a flush) | 15,834 | +852 ps | recovery configuration to the recovery interval register | `make syn-super` |
-| `dk_regs` (with the diagnostic registers) | 20,832 | +1,273 ps | `paddr_i` to the read data register | `make syn-regs` |
-| `dk_rxcond` | 7,141 | +285 ps | `cfg_i` (DC shift) to the DC state | `make syn-rxcond` |
-| `dk_ckpt` (with two `fakeram7_2048x39` macros and the diagnostic reads) | 2,465 | +1,468 ps | `cmd_i` to the address offset register | `make syn-ckpt` |
-| `dk_diag` | 9,344 | +991 ps | multiplier index register to the product register | `make syn-diag` |
+| Unit | Cells | Worst setup slack | Worst path | SDC | Make target |
+|------|-------|-------------------|------------|-----|-------------|
+| `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | earlier | `make synth` |
+| `dk_next` (one pair, three 64-tap cancellers) | 608,916 | +242 ps | `ctrl_i` (rate) to a product register | earlier | `make syn-next` |
+| `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 363,068 | +322 ps | a preconditioner pass register through the next pass | earlier | `make syn-ffe` |
+| `dk_thp` (whole, four pairs) | 916,296 | +209 ps | an accumulator tap register to a DAC code register | earlier | `make syn-thp THP_TOP=dk_thp` |
+| `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | earlier | `make syn-thp` |
+| `dk_dfe` (one pair, with presets and the gain measure) | 57,241 | +419 ps | `ffe_valid_i` to a head register of the feedback tree | present | `make syn-dfe` |
+| `dk_timing` | 41,892 | +211 ps | `tim_y_i` to a detector product register | present | `make syn-timing` |
+| `dk_super` (with the recovery part, the export guard and the export abort on a flush) | 15,396 | +804 ps | `rec_cfg_i` (recovery configuration) to a margin count register | present | `make syn-super` |
+| `dk_regs` (with the diagnostic registers) | 21,114 | +1,298 ps | `paddr_i` to the address register of the coefficient window | present | `make syn-regs` |
+| `dk_rxcond` (one pair) | 7,141 | +210 ps | `cfg_i` (DC shift) to the DC loop accumulator | present | `make syn-rxcond` |
+| `dk_slicer` (one pair) | 4,789 | +1,030 ps | the MSE accumulator through its adder | present | `make syn-slicer` |
+| `dk_ckpt` (with two `fakeram7_2048x39` macros and the diagnostic reads) | 2,487 | +1,423 ps | `run_i` to the bank address register of the rollback reads | present | `make syn-ckpt` |
+| `dk_diag` | 9,344 | +931 ps | multiplier index register to the product register | present | `make syn-diag` |
 
 Counting the per-pair units four times and `dk_thp` whole, the units above
-add up to about 8.0 million cells (the full build without `dk_slicer`), with `dk_echo` and
-`dk_next` making up seven tenths, far beyond
-what the stock flow places and routes on these machines (see
-`doc/known_issues.rst`). `make synth` runs every unit at full size in both
-builds from the same config and SDC. Its full-build runs of `dk_echo`,
-`dk_next` and the whole `dk_thp` finished in an earlier release (2.5 to 3.5
-hours each in technology mapping on a shared machine, figures above). The
-remaining full-build runs of `make synth` were stopped unfinished, so those
-units have `make syn-<unit>` figures only. The `dk_echo` and `dk_next` runs were
-made before their carry-save reducer and round-robin checker became shared
-modules. The reducer was proven equal to the old trees by induction, and the
-checker is not synthesized. The whole `dk_thp` was synthesized again in the
-full build from the RTL of release 1.0, with the 16-bit look-ahead
-coefficients and the carry-save products and before its carry-save wrapper
-became one module shared with `dk_dfe`. Its Yosys step took 1 h 50 min
-with a peak of 3.9 GB. Its figure replaces the one of 917,856 cells at +34 ps. `dk_next`
-was synthesized after it from the same RTL (`make syn-next`, 608,916 cells
-at +242 ps, which replace 606,981 cells at +271 ps). A run of `dk_echo`
-on the RTL with the cable diagnostics (`make syn-echo`) was stopped after
-about two hours in technology mapping, to free the machine for another run,
-so its row is still the older figure (see `doc/known_issues.rst`). The `dk_regs`, `dk_ckpt` and `dk_diag` rows come from the
-RTL with the cable diagnostics, whose `dk_super` is that of release 1.0. The earlier `dk_slicer` run gave +303 ps, the
-replica trees alone at 16 and 64 taps (`dk_canc_fir`) 45,665 cells at +551 ps
-and 176,470 cells at +407 ps, `dk_ckpt` in the ap build 2,130 cells at
-+1,462 ps, and, before the export guard and the training registers, `dk_super`
-in the ap build 14,196 cells at +845 ps and `dk_regs` in the ap build 10,764
-cells at +1,369 ps (`make syn-<unit> UNIT_AP=1`).
+add up to about 8.4 million cells, two thirds of them in `dk_echo` and
+`dk_next`, far beyond what the stock flow places and routes on these
+machines (Known Issues). `make synth` runs every unit at full size in both
+builds from the same config and SDC. The rows other than that of `dk_echo`
+come from runs of one unit each (`make syn-<unit>`).
 
-The table below lists the ap build of the units whose size differs between
-the builds, each from one run of the same flow. The `dk_echo` and `dk_next`
-runs were made from the RTL before their saturation events left from a
-register, one flop and one OR gate per unit earlier.
+The five rows taken under the earlier SDC were not run again, because each
+of these units takes hours in technology mapping. They also come from
+earlier RTL. The `dk_echo` row is from a `make synth` run of an earlier
+release, made before the carry-save reducer and the round-robin checker
+became shared modules and before the saturation events of the cancellers
+left from a register. The reducer was proven equal to the old trees by
+induction, and the checker is not synthesized. A `make syn-echo` run on the
+RTL with the cable diagnostics was stopped after about two hours in
+technology mapping. The whole `dk_thp` comes from the RTL of release 1.0,
+with the 16-bit look-ahead coefficients and the carry-save products and
+before its carry-save wrapper became one module shared with `dk_dfe`. Its
+Yosys step took 1 h 50 min with a peak of 3.9 GB. `dk_next` was synthesized
+after it from the same RTL. Under the earlier SDC, the replica trees alone
+(`dk_canc_fir`) gave 45,665 cells at +551 ps with 16 taps and 176,470 cells
+at +407 ps with 64 taps (`make syn-canc_fir UNIT_TAPS=16`, `UNIT_TAPS=64`).
+
+The table below lists the ap build of every unit, each from one run of the
+same flow under the present SDC.
 
 | Unit, ap build | Cells | Worst setup slack | Worst path | Make target |
 |----------------|-------|-------------------|------------|-------------|
-| `dk_echo` (one pair, 128 taps, with its update logic) | 235,113 | +442 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_AP=1` |
-| `dk_next` (one pair, three 32-tap cancellers) | 175,885 | +479 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_AP=1` |
-| `dk_thp` (whole, four pairs) | 552,258 | +506 ps | fold count register to a product register | `make syn-thp THP_TOP=dk_thp THP_AP=1` |
+| `dk_echo` (one pair, 128 taps, with its update logic) | 238,262 | +403 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_AP=1` |
+| `dk_next` (one pair, three 32-tap cancellers) | 177,632 | +372 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_AP=1` |
+| `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 230,345 | +363 ps | the step shift register through the step and the tap write to a tap register | `make syn-ffe UNIT_AP=1` |
+| `dk_thp` (whole, four pairs) | 553,525 | +513 ps | an X register (fed-back output) of pair 1 to a product register | `make syn-thp THP_TOP=dk_thp THP_AP=1` |
+| `dk_dfe` (one pair) | 37,799 | +570 ps | `ffe_valid_i` to a head register of the feedback tree | `make syn-dfe UNIT_AP=1` |
+| `dk_timing` | 32,118 | +301 ps | `tim_d_i` to a detector product register | `make syn-timing UNIT_AP=1` |
+| `dk_super` | 15,903 | +807 ps | `rec_cfg_i` (recovery configuration) to the probation timer | `make syn-super UNIT_AP=1` |
+| `dk_regs` | 21,278 | +1,317 ps | `mse_i` to the read data register | `make syn-regs UNIT_AP=1` |
+| `dk_rxcond` (one pair) | 4,776 | +672 ps | `cfg_i` (DC shift) to the DC loop accumulator | `make syn-rxcond UNIT_AP=1` |
+| `dk_slicer` (one pair) | 2,480 | +1,400 ps | the slicer error register to the error square register | `make syn-slicer UNIT_AP=1` |
+| `dk_ckpt` | 2,464 | +1,397 ps | `apb_req_i` to the bank address register of the rollback reads | `make syn-ckpt UNIT_AP=1` |
+| `dk_diag` | 9,166 | +936 ps | multiplier index register to the product register | `make syn-diag UNIT_AP=1` |
+
+The paths from `run_i` to `tx_ready_o`, to `ld_ready_o` and through the
+symbol strobe of the precoder are timed only in the whole `dk_thp`. The
+table below gives their slack in the ap build, which
+`make syn-thp THP_TOP=dk_thp THP_AP=1` reports after the worst endpoints.
+
+| Path from `run_i` | Worst setup slack |
+|-------------------|-------------------|
+| to `tx_ready_o` | +1,368 ps |
+| to `ld_ready_o` | +1,372 ps |
+| through the strobe to the stage-1 registers | +1,634 ps |
+| to any register (a register of a preparation engine, through the load handshake) | +1,070 ps |
 
 ## Cable diagnostics
 
@@ -536,24 +555,33 @@ Elaboration stops with an error on a value that breaks it.
 | `Taps` | `dk_ffe_coef` | From 8 to 24 |
 
 The table below lists synthesis and slow-corner timing of the reduced units
-at their layout size, from the layout config and its SDC, whose maximum port
-delays equal the 500 ps budgets of the synthesis tables above.
+at their layout size, from the layout config and its present SDC, whose
+maximum port delays equal the 500 ps budgets of the synthesis tables above
+and which takes the same uncertainty, drive and load as the present
+synthesis SDC. The layout SDC has no exception for the reset, and synthesis
+leaves the reset net unbuffered behind the `BUFx2_ASAP7_75t_R` cell that
+drives `rst_ni`, so the recovery checks at the asynchronous pins fail
+before placement in six of the ten units. Those checks form their own path
+group and are listed apart from the worst setup slack of the clocked paths.
 
-| Unit, layout size | Cells | Worst setup slack | Worst path | Make target |
-|-------------------|-------|-------------------|------------|-------------|
-| `dk_echo`, 8 taps | 35,169 | +574 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_LAYOUT=1` |
-| `dk_next`, one 8-tap canceller | 29,980 | +564 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_LAYOUT=1` |
-| `dk_thp_pair`, 4 taps | 35,897 | +266 ps | `level_i` to the level-term register of lane 1 (the recursion loop +456 ps) | `make syn-thp_pair UNIT_LAYOUT=1` |
-| `dk_dfe`, 22 taps | 31,140 | +699 ps | `ffe_valid_i` to a head register of the feedback tree | `make syn-dfe UNIT_LAYOUT=1` |
-| `dk_ffe`, 8 taps | 124,084 | +486 ps | a preconditioner pass register to the next pass | `make syn-ffe UNIT_LAYOUT=1` |
-| `dk_ffe_filt`, 8 taps | 43,648 | +407 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_filt UNIT_LAYOUT=1` |
-| `dk_ffe_grad`, 8 taps | 29,598 | +1,050 ps | an error register to a product register | `make syn-ffe_grad UNIT_LAYOUT=1` |
-| `dk_ffe_lms`, 8 taps | 20,337 | +943 ps | `err_window_flag_i` (the window flag from `dk_ffe_coef`) to the product tag register | `make syn-ffe_lms UNIT_LAYOUT=1` |
-| `dk_ffe_coef`, 8 taps | 11,533 | +792 ps | `grad_i` (the last pass from `dk_ffe_lms`) through the tap write to a tap register | `make syn-ffe_coef UNIT_LAYOUT=1` |
-| `dk_ffe_adjoint`, 8 taps | 27,913 | +769 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_adjoint UNIT_LAYOUT=1` |
+| Unit, layout size | Cells | Worst recovery slack (`rst_ni`) | Worst setup slack | Worst path | Make target |
+|-------------------|-------|---------------------------------|-------------------|------------|-------------|
+| `dk_echo`, 8 taps | 35,169 | -1,219 ps | +501 ps | `ctrl_i` (rate) to a product register | `make syn-echo UNIT_LAYOUT=1` |
+| `dk_next`, one 8-tap canceller | 29,980 | +1,100 ps | +488 ps | `ctrl_i` (rate) to a product register | `make syn-next UNIT_LAYOUT=1` |
+| `dk_thp_pair`, 4 taps | 35,559 | +485 ps | +390 ps | `level_i` to the level-term register of lane 1 (the recursion loop +465 ps) | `make syn-thp_pair UNIT_LAYOUT=1` |
+| `dk_dfe`, 22 taps | 31,140 | -2,810 ps | +633 ps | `ffe_valid_i` to a head register of the feedback tree | `make syn-dfe UNIT_LAYOUT=1` |
+| `dk_ffe`, 8 taps | 123,285 | -10,391 ps | +359 ps | a preconditioner pass register to the next pass | `make syn-ffe UNIT_LAYOUT=1` |
+| `dk_ffe_filt`, 8 taps | 43,648 | -1,465 ps | +336 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_filt UNIT_LAYOUT=1` |
+| `dk_ffe_grad`, 8 taps | 29,598 | -1,478 ps | +990 ps | an error register to a product register | `make syn-ffe_grad UNIT_LAYOUT=1` |
+| `dk_ffe_lms`, 8 taps | 20,337 | -858 ps | +878 ps | `err_window_flag_i` (the window flag from `dk_ffe_coef`) to the product tag register | `make syn-ffe_lms UNIT_LAYOUT=1` |
+| `dk_ffe_coef`, 8 taps | 11,533 | +271 ps | +726 ps | `grad_i` (the last pass from `dk_ffe_lms`) through the tap write to a tap register | `make syn-ffe_coef UNIT_LAYOUT=1` |
+| `dk_ffe_adjoint`, 8 taps | 27,913 | +996 ps | +698 ps | `coef_i` (the taps from `dk_ffe_coef`) to a product register | `make syn-ffe_adjoint UNIT_LAYOUT=1` |
 
-From the same flow, `dk_dfe` gave 28,417 cells at 20 taps, 33,635 at 24 and 37,922 at 28, and `dk_next` with three 8-tap cancellers gave 87,742 cells
-at +536 ps and `dk_thp_pair` with 8 taps 56,194 cells at +292 ps.
+Under the layout SDC before it gained the uncertainty, drive and load,
+`dk_dfe` gave 28,417 cells at 20 taps, 33,635 at 24 and 37,922 at 28,
+`dk_next` with three 8-tap cancellers gave 87,742 cells at +536 ps and
+`dk_thp_pair` with 8 taps 56,194 cells at +292 ps. These sizes were not run
+again.
 
 The table below lists the units laid out from the RTL of this release
 (full build, slack in ps, area in um2 of standard cells and macros).
