@@ -385,7 +385,7 @@ weaknesses found by probes and by reasoning.
        that wide step fields are carried to the cancellers only through the
        comparison with the model, not through its own figure.
    * - Full-size synthesis
-     - The full build of five units has not been synthesized under the
+     - The full build of three units has not been synthesized under the
        present synthesis SDC (60 ps setup uncertainty, input drive, output
        load and the reset exception only at the asynchronous pins), because
        each takes hours in technology mapping. Their last figures were taken
@@ -410,24 +410,16 @@ weaknesses found by probes and by reasoning.
             - 608,916
             - +242.4 ps
             - ``make syn-next``, release 1.0
-          * - ``dk_ffe``
-            - 363,068
-            - +322 ps
-            - ``make syn-ffe``
           * - ``dk_thp`` (whole)
             - 916,296
             - +209.4 ps
             - ``make syn-thp THP_TOP=dk_thp``, release 1.0
-          * - ``dk_thp_pair``
-            - 252,655
-            - +204 ps
-            - ``make syn-thp``
 
        A run of ``dk_echo`` on the RTL with the cable diagnostics was
-       stopped after about two hours in technology mapping. The replica
-       trees alone (``dk_canc_fir``) and the layout sizes of ``dk_dfe`` at
-       20, 24 and 28 taps, of ``dk_next`` with three cancellers and of
-       ``dk_thp_pair`` with 8 taps were not run again either.
+       stopped after about two hours in technology mapping. The layout
+       sizes of ``dk_dfe`` at 20, 24 and 28 taps, of ``dk_next`` with three
+       cancellers and of ``dk_thp_pair`` with 8 taps were not run again
+       either.
    * - Reset recovery before placement
      - The layout SDC times the reset at the asynchronous pins, and
        synthesis leaves the reset net unbuffered behind the

@@ -334,9 +334,9 @@ load and excluded every path from `rst_ni`.
 |------|-------|-------------------|------------|-----|-------------|
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | earlier | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 608,916 | +242 ps | `ctrl_i` (rate) to a product register | earlier | `make syn-next` |
-| `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 363,068 | +322 ps | a preconditioner pass register through the next pass | earlier | `make syn-ffe` |
+| `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 359,015 | +218 ps | a preconditioner pass register to the next pass | present | `make syn-ffe` |
 | `dk_thp` (whole, four pairs) | 916,296 | +209 ps | an accumulator tap register to a DAC code register | earlier | `make syn-thp THP_TOP=dk_thp` |
-| `dk_thp_pair` (one pair's precoder) | 252,655 | +204 ps | `level_i` to the level-term register of lane 1 (the recursion loop +231 ps) | earlier | `make syn-thp` |
+| `dk_thp_pair` (one pair's precoder) | 257,521 | +238 ps | `level_i` to the level-term register of lane 1 (the recursion loop +365 ps) | present | `make syn-thp` |
 | `dk_dfe` (one pair, with presets and the gain measure) | 57,241 | +419 ps | `ffe_valid_i` to a head register of the feedback tree | present | `make syn-dfe` |
 | `dk_timing` | 41,892 | +211 ps | `tim_y_i` to a detector product register | present | `make syn-timing` |
 | `dk_super` (with the recovery part, the export guard and the export abort on a flush) | 15,396 | +804 ps | `rec_cfg_i` (recovery configuration) to a margin count register | present | `make syn-super` |
@@ -353,7 +353,7 @@ machines (Known Issues). `make synth` runs every unit at full size in both
 builds from the same config and SDC. The rows other than that of `dk_echo`
 come from runs of one unit each (`make syn-<unit>`).
 
-The five rows taken under the earlier SDC were not run again, because each
+The three rows taken under the earlier SDC were not run again, because each
 of these units takes hours in technology mapping. They also come from
 earlier RTL. The `dk_echo` row is from a `make synth` run of an earlier
 release, made before the carry-save reducer and the round-robin checker
@@ -365,9 +365,12 @@ technology mapping. The whole `dk_thp` comes from the RTL of release 1.0,
 with the 16-bit look-ahead coefficients and the carry-save products and
 before its carry-save wrapper became one module shared with `dk_dfe`. Its
 Yosys step took 1 h 50 min with a peak of 3.9 GB. `dk_next` was synthesized
-after it from the same RTL. Under the earlier SDC, the replica trees alone
-(`dk_canc_fir`) gave 45,665 cells at +551 ps with 16 taps and 176,470 cells
-at +407 ps with 64 taps (`make syn-canc_fir UNIT_TAPS=16`, `UNIT_TAPS=64`).
+after it from the same RTL.
+
+The replica trees alone (`dk_canc_fir`, full build) give 45,710 cells at
++498 ps with 16 taps and 176,228 cells at +314 ps with 64 taps under the
+present SDC, both from `ctrl_i` (rate) to a product register
+(`make syn-canc_fir UNIT_TAPS=16`, `UNIT_TAPS=64`).
 
 The table below lists the ap build of every unit, each from one run of the
 same flow under the present SDC.
