@@ -254,7 +254,7 @@ value. Its SNR is measured at the end of DATA over at least 32,768 symbols.
 | Same, 100 m 10G with AWGN (`adapt_100m_10g_noisy`) | 28.82 to 30.85 dB, gap -0.15 to +0.03 dB (146 symbol errors, as the case is designed for about 30 dB) | within 0.5 dB | `make test` |
 | Same, 55 m 5G, noise-free and AWGN (`adapt_55m_5g`) | 45.97 to 47.49 dB, gap -0.14 to -0.04 dB, no symbol errors | within 0.5 dB | `make test` |
 | Same, 30 m 2.5G, noise-free and AWGN (`adapt_30m_2g5`) | 50.56 to 51.18 dB, gap -0.28 to -0.02 dB, no symbol errors | within 0.5 dB | `make test` |
-| Five data seeds per noise-free case, every length and rate of both builds, on the design (`make test-long`) | 14 of 15 cases pass on every seed; `adapt_55m_10g` fails on seeds 1, 3 and 5 with pair 1 0.51 to 0.56 dB above the NumPy mean of its five seeds; largest spread of one pair over the seeds 0.19 dB; no guard failure (table below) | within 0.5 dB | `make test-long` |
+| Five data seeds per noise-free case, every length and rate of both builds, on the design (`make test-long`) | 14 of 15 cases pass on every seed; `adapt_55m_10g` fails on seeds 1, 2, 3 and 5 of the present tree with pair 1 0.51 to 0.53 dB above the NumPy mean of its five seeds, and its run at the `make test` length (`adapt_55m_10g.short`) passes; largest spread of one pair over the seeds 0.19 dB; no guard failure (table below) | within 0.5 dB | `make test-long` |
 | Steady-state SNR estimate, every adaptive test above | standard deviation at most 0.04 dB, drift when the older half of the window is dropped at most 0.12 dB | under 0.1 dB | `make test` |
 | Echo and NEXT residual with adapted coefficients, noise-free 100 m 10G (`adapt_100m_10g`) | 50.9 to 53.3 dB | at least 45 dB | `make test` |
 | Same, with impulse bursts during training (`adapt_impulse`) | 57.3 to 59.3 dB, SNR gap -0.22 dB or better | at least 45 dB | `make test` |
@@ -293,8 +293,10 @@ data seeds 1 to 5 on the design, measured by `make test-long` on 22 December
 seed was run alone through the runner of `make test-long`. That testbench
 read `GUARD_STATUS` once after TRAIN, where the present one reads it after
 the DATA window, so a run of the present tree can differ by a few hundredths
-of a dB. The four values
-of a cell are pairs 0 to 3. The gap is taken to the NumPy model's mean over
+of a dB. On the present tree pair 1 of `adapt_55m_10g` ends 0.43 to 0.53
+dB above the NumPy mean (43.70 to 43.80 dB), so seed 2 fails too, at
++0.51 dB, and seed 4 alone passes. The four values of a cell are pairs 0
+to 3. The gap is taken to the NumPy model's mean over
 its own five seeds, and the spread is the largest difference between two
 seeds on one pair. Every seed exported at the first trigger (TRAIN vector
 37,962 at 10G and 5G ap, 37,925 at 5G full and 2.5G ap, 37,888 at 2.5G full)
