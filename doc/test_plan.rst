@@ -653,10 +653,7 @@ own tests.
 The diagnostic tests take their expected values from the true fault
 positions that the channel generator writes into each fault case (metres
 and round-trip symbols), never from a scan. QUIET runs 320 strobes of HOLD
-and QSET and then 48,000 symbols of QCAN at the reset ``CANC_Q``. Of the
-lengths tried it was the shortest after which every scanned echo tap lay
-within 10 % of the rate's smallest mismatch threshold, at every rate of both
-builds, with the first reset thresholds of section 16.3.
+and QSET and then 48,000 symbols of QCAN at the reset ``CANC_Q``.
 
 The scan compares each tap only with the thresholds of its own segment
 (section 16.2), so ``diag_quiet_settle_<rate>`` (``make test-long``) also
