@@ -385,7 +385,7 @@ weaknesses found by probes and by reasoning.
        that wide step fields are carried to the cancellers only through the
        comparison with the model, not through its own figure.
    * - Full-size synthesis
-     - The full build of three units has not been synthesized under the
+     - The full build of two units has not been synthesized under the
        present synthesis SDC (60 ps setup uncertainty, input drive, output
        load and the reset exception only at the asynchronous pins), because
        each takes hours in technology mapping. Their last figures were taken
@@ -410,10 +410,6 @@ weaknesses found by probes and by reasoning.
             - 608,916
             - +242.4 ps
             - ``make syn-next``, release 1.0
-          * - ``dk_thp`` (whole)
-            - 916,296
-            - +209.4 ps
-            - ``make syn-thp THP_TOP=dk_thp``, release 1.0
 
        A run of ``dk_echo`` on the RTL with the cable diagnostics was
        stopped after about two hours in technology mapping. The layout

@@ -335,7 +335,7 @@ load and excluded every path from `rst_ni`.
 | `dk_echo` (one pair, 256 taps, with its update logic) | 807,557 | +290 ps | `adapt_i` to a coefficient register | earlier | `make synth` |
 | `dk_next` (one pair, three 64-tap cancellers) | 608,916 | +242 ps | `ctrl_i` (rate) to a product register | earlier | `make syn-next` |
 | `dk_ffe` (one pair, with its update logic, preconditioner and presets) | 359,015 | +218 ps | a preconditioner pass register to the next pass | present | `make syn-ffe` |
-| `dk_thp` (whole, four pairs) | 916,296 | +209 ps | an accumulator tap register to a DAC code register | earlier | `make syn-thp THP_TOP=dk_thp` |
+| `dk_thp` (whole, four pairs) | 914,188 | +108 ps | an X register (fed-back output) of pair 2 to a product register | present | `make syn-thp THP_TOP=dk_thp` |
 | `dk_thp_pair` (one pair's precoder) | 257,521 | +238 ps | `level_i` to the level-term register of lane 1 (the recursion loop +365 ps) | present | `make syn-thp` |
 | `dk_dfe` (one pair, with presets and the gain measure) | 57,241 | +419 ps | `ffe_valid_i` to a head register of the feedback tree | present | `make syn-dfe` |
 | `dk_timing` | 41,892 | +211 ps | `tim_y_i` to a detector product register | present | `make syn-timing` |
@@ -351,9 +351,10 @@ add up to about 8.4 million cells, two thirds of them in `dk_echo` and
 `dk_next`, far beyond what the stock flow places and routes on these
 machines (Known Issues). `make synth` runs every unit at full size in both
 builds from the same config and SDC. The rows other than that of `dk_echo`
-come from runs of one unit each (`make syn-<unit>`).
+come from runs of one unit each (`make syn-<unit>`). The Yosys step of the
+whole `dk_thp` took 1 h 4 min on one core with a peak of 4.2 GB.
 
-The three rows taken under the earlier SDC were not run again, because each
+The two rows taken under the earlier SDC were not run again, because each
 of these units takes hours in technology mapping. They also come from
 earlier RTL. The `dk_echo` row is from a `make synth` run of an earlier
 release, made before the carry-save reducer and the round-robin checker
@@ -361,11 +362,7 @@ became shared modules and before the saturation events of the cancellers
 left from a register. The reducer was proven equal to the old trees by
 induction, and the checker is not synthesized. A `make syn-echo` run on the
 RTL with the cable diagnostics was stopped after about two hours in
-technology mapping. The whole `dk_thp` comes from the RTL of release 1.0,
-with the 16-bit look-ahead coefficients and the carry-save products and
-before its carry-save wrapper became one module shared with `dk_dfe`. Its
-Yosys step took 1 h 50 min with a peak of 3.9 GB. `dk_next` was synthesized
-after it from the same RTL.
+technology mapping. The `dk_next` row comes from the RTL of release 1.0.
 
 The replica trees alone (`dk_canc_fir`, full build) give 45,710 cells at
 +498 ps with 16 taps and 176,228 cells at +314 ps with 64 taps under the
@@ -392,15 +389,16 @@ same flow under the present SDC.
 
 The paths from `run_i` to `tx_ready_o`, to `ld_ready_o` and through the
 symbol strobe of the precoder are timed only in the whole `dk_thp`. The
-table below gives their slack in the ap build, which
-`make syn-thp THP_TOP=dk_thp THP_AP=1` reports after the worst endpoints.
+table below gives their slack in both builds, which
+`make syn-thp THP_TOP=dk_thp` and `make syn-thp THP_TOP=dk_thp THP_AP=1`
+report after the worst endpoints.
 
-| Path from `run_i` | Worst setup slack |
-|-------------------|-------------------|
-| to `tx_ready_o` | +1,368 ps |
-| to `ld_ready_o` | +1,372 ps |
-| through the strobe to the stage-1 registers | +1,634 ps |
-| to any register (a register of a preparation engine, through the load handshake) | +1,070 ps |
+| Path from `run_i` | Full build | Ap build |
+|-------------------|------------|----------|
+| to `tx_ready_o` | +1,365 ps | +1,368 ps |
+| to `ld_ready_o` | +1,374 ps | +1,372 ps |
+| through the strobe to the stage-1 registers | +1,667 ps | +1,634 ps |
+| to any register (a register of a preparation engine, through the load handshake) | +889 ps | +1,070 ps |
 
 ## Cable diagnostics
 
