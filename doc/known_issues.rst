@@ -434,39 +434,19 @@ weaknesses found by probes and by reasoning.
        ``dk_ffe_lms`` (-858 ps) (README, Layout). These checks are met only
        if layout buffers the net, and only the routed figures show it.
    * - CI time
-     - A run of ``.ci/run`` on a clean clone limited to two cores passed in
-       88 min 20 s, within the two-core limit of 100 minutes, and took 168.5
-       CPU minutes, over the limit of 150 (README, Running). That run had the
-       unit benches of the mutant copies compiled without the cache and five
-       rows on their earlier tests, both changed since and measured only row
-       by row (for example ``ckpt-001`` in 9 instead of 29 CPU seconds). The
-       30-minute limit on 8 cores has not been measured on an idle machine.
-       The largest parts are the suite on the coverage harnesses (59.0 CPU
-       minutes), the harness builds and unit benches with coverage (about 33),
-       and in the mutant table the unmutated copy with its baseline tests
-       (about 16), the verilation of the whole design for each of the 21
-       top-level rows (51 CPU seconds when run alone) and the three rows whose
-       mutation changes the signals of the model (``rxcond-003``,
-       ``slicer-002``, ``regs-001``, 220 to 330 CPU seconds each, because
-       the whole model is compiled again). No test length was trimmed.
-       With the cable diagnostics, one run on a clean clone limited to cores
-       2 to 7 of a loaded machine took 44 min 44 s and 189.2 CPU minutes,
-       over both limits (README, Running). Its suite took 66.7 CPU minutes
-       for 236 tests, and its mutant table 73.3 CPU minutes for 45 rows. A
-       two-core run of the present tree has not been made, so the two-core
-       limit is shown only for the earlier tree. A third clean-clone run,
-       with the unit benches on the compiler cache and ``slicer-002`` on
-       ``flags_counts``, ran beside layouts and syntheses at a load average
-       of over 40 on 8 cores. Two tasks of ``sat_no_wrap`` and the build
-       of its testbench reached their 600 s wall-clock limit there, and
-       the run was stopped unfinished. The tree with the five parts of
-       ``dk_ffe`` then passed on a clean clone limited to six cores in
-       42 min 35 s and 203.2 CPU minutes (README, Running), over both
-       limits, and no two-core run of it was made. The proof tasks finished
-       there within their limit. The mutant rows whose mutation
-       removes signals still compile the whole model again, because every
-       generated file includes the headers of every class, and the
-       verilation of the whole design for each top-level row is unchanged.
+     - The last run of ``.ci/run`` on a clean clone of the present tree,
+       on 8 cores shared with layouts and syntheses, passed in 57 min 45 s
+       and 200.9 CPU minutes, over the 30-minute limit on 8 cores and the
+       limit of 150 CPU minutes (README, Running). The 30-minute limit has
+       not been measured on an idle machine, and no two-core run of this
+       tree has been made. An earlier tree took 88 to 90 minutes on two
+       cores at about 170 CPU minutes, so at the present CPU time a two-core
+       run may exceed its limit of 100 minutes. The largest parts are the
+       suite on the coverage harnesses (72.5 CPU minutes for 240 tests), the
+       harness builds and unit benches with coverage (about 35), and the
+       mutant table (77.1), in which every top-level row verilates the whole
+       design and the rows whose mutation changes the signals of the model
+       compile the whole model again. No test length was trimmed.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

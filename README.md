@@ -157,78 +157,22 @@ failing that, both packages into a virtual environment under `build/venv`.
 | `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_diag`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
 The limits of `.ci/run` are 30 minutes of wall time on 8 cores, 150 CPU
-minutes, and 100 minutes of wall time on 2 cores. One run on 21 December 2026,
-on a clean clone with an empty HOME limited to two cores (`taskset -c 0,1`),
-passed in 88 min 20 s and 168.5 CPU minutes (user plus system), within the
-two-core limit and over the CPU limit. It ran an earlier state of the mutant
-table, in which the unit benches of the copies were compiled without the
-cache and `rxcond-001` to `rxcond-003`, `slicer-001` and `echo-001` still ran
-their earlier, longer tests. Its stages are given in the table below. The
-coverage figure is the total less the other stages, because the stage line of
-that run also counted the stages beside it.
-
-A second run, of the tree with the cable diagnostics, on a clean clone
-with an empty HOME limited to six cores of a loaded machine (`taskset -c
-2-7`, with a layout run and another CI run beside it), took 44 min 44 s
-and 189.2 CPU minutes, over the 30-minute and the CPU limits. Lint,
-elaboration, the proofs and the suite with coverage passed, and the mutant
-table failed on one survivor, `diag-004`, which was then moved to
-`diag_abort_mode` and killed there in a run of that row alone. Its stages
-are given in the second table below. A two-core run of this tree has not
-been made. A second two-core run of the earlier tree, with the mutant
-changes of that table but not the cable diagnostics, passed in 89 min 28 s
-and 172.8 CPU minutes.
+minutes, and 100 minutes of wall time on 2 cores. The last run of the
+present tree, on a clean clone with an empty HOME on 8 cores that also ran
+layouts and syntheses at a load average of 3 to 17, passed in 57 min 45 s
+and 200.9 CPU minutes, over the 30-minute and the CPU limits (Known
+Issues). Its stages are given in the table below. No two-core run of this
+tree has been made, and an earlier tree with about 170 CPU minutes took 88
+to 90 minutes on two cores.
 
 | Stage | Make target | Figure |
 |-------|-------------|--------|
-| Lint and elaboration, both builds | `make lint elab` | 7.0 CPU min, passed |
-| Proofs and their testbenches | `make formal` | 4.8 CPU min, 6 of 6 passed |
-| Harness builds, unit benches and suite on coverage builds | `make coverage` | 92.2 CPU min |
-| Top-level tests on the coverage harnesses, 196 tests | `make coverage` | 59.0 CPU min, 193 passed, 3 known failures |
-| Coverage of the RTL | `make coverage` | 98.3 % of lines, 98.4 % of branches, every cover point hit |
-| Mutant table, 41 rows | `make mutants` | 64.4 CPU min, 38 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 82.5 % |
-
-The table below gives the stages of the run with the cable diagnostics.
-
-| Stage | Make target | Figure |
-|-------|-------------|--------|
-| Lint and elaboration, both builds | `make lint elab` | 7.6 CPU min, passed |
-| Proofs and their testbenches | `make formal` | 5.5 CPU min, 6 of 6 passed |
-| Harness builds, unit benches and suite on coverage builds | `make coverage` | 102.7 CPU min |
-| Top-level tests on the coverage harnesses, 236 tests | `make coverage` | 66.7 CPU min, 233 passed, 3 known failures |
-| Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, every cover point hit |
-| Mutant table, 45 rows | `make mutants` | 73.3 CPU min, 41 killed, 2 equivalent, 1 waived (`ffe-003`), 1 survived (`diag-004`, since moved to `diag_abort_mode`), compiler cache hit rate 84.2 % |
-
-A third run, on 22 December 2026, of the tree with the unit benches on the
-compiler cache, `slicer-002` on `flags_counts`, the five parts of `dk_ffe`
-and the diagnostic and adaptive test changes of that day, was made on a
-clean clone with an empty HOME limited to six cores (`taskset -c 0-5`),
-while a layout, a gate-level build and other test runs were kept on the
-other two cores. It passed in 42 min 35 s and 203.2 CPU minutes, over the
-30-minute and the CPU limits. A two-core run of this tree has not been
-made, and at this CPU time it would not finish within 100 minutes. An
-earlier run of the same day on the same cores, of a tree whose adaptive
-tests read `GUARD_STATUS` before the DATA window, took 41 min 20 s and
-191.3 CPU minutes and failed on `adapt_100m_10g_noisy` (Known Issues). The
-table below gives the stages of the passing run.
-
-| Stage | Make target | Figure |
-|-------|-------------|--------|
-| Lint and elaboration, both builds | `make lint elab` | 8.6 CPU min, passed |
-| Proofs and their testbenches | `make formal` | 5.7 CPU min, 6 of 6 passed |
-| Harness builds, unit benches and suite on coverage builds | `make coverage` | 113.2 CPU min |
-| Top-level tests on the coverage harnesses, 238 tests | `make coverage` | 75.1 CPU min, 236 passed, 2 known failures |
-| Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, every cover point hit |
-| Mutant table, 45 rows | `make mutants` | 75.6 CPU min, 42 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 83.8 % |
-
-One row alone on the same cores and load (`make mutants
-MUTANT_FLAGS=slicer-002`) was killed by `flags_counts` at cycle 4027,
-where an APB read gave 0 instead of the model's 8651, after 13.1 CPU
-seconds of test. A `data_30m_10g` run takes 77.5 CPU seconds on a harness
-built as the copies are (`make -f dv/tb/tb.mk TB_OPT=-O0
-TB_VFLAGS=-fno-dfg`), and that test is no longer in the baseline of the
-table. The row took 312 CPU seconds in all, most of it compiling the whole
-model again, because its mutation removes signals.
+| Lint and elaboration, both builds | `make lint elab` | 10.2 CPU min, passed |
+| Proofs and their testbenches | `make formal` | 5.6 CPU min, 6 of 6 passed |
+| Harness builds, unit benches and suite on coverage builds | `make coverage` | 107.9 CPU min |
+| Top-level tests on the coverage harnesses, 240 tests | `make coverage` | 72.5 CPU min, 238 passed, 2 known failures |
+| Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, 62 of 62 cover points hit |
+| Mutant table, 45 rows | `make mutants` | 77.1 CPU min, 42 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 83.8 % |
 
 ## Measured results
 
