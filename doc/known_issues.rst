@@ -15,28 +15,15 @@ is not built.
    * - Item
      - Effect
    * - Layout (``make pnr``)
-     - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time. The
-       whole block is not laid out, and the cancellers, the precoder pair and
-       the DFE are laid out at reduced tap counts (README, Layout), so their
-       fan-out paths and the deeper trees of the full size are not timed
-       after routing. ``dk_ffe`` is laid out in five parts at 8 taps, its
-       smallest size (README, Layout). None of the five parts has been laid
-       out yet, because the machine held one detailed routing of about 10 GB
-       beside the other work, so the gate-level test of ``dk_ffe`` ran on
-       their synthesized netlists.
-       The layout of ``dk_thp_pair`` (4 taps) passed on its fifth run. Its fourth
-       run was stopped by the out-of-memory killer in the first iteration
-       of detailed routing at 6.8 GB, and its fifth run, resumed from the
-       global route, ended detailed routing with 0 violations at a peak of
-       9.9 GB and every slack positive (README, Layout). Its gate-level
-       tests passed on the routed netlist. ``dk_super`` was laid out from the RTL before a flush cycle
-       ended the export and has not been laid out again.
-       ``dk_regs`` with the diagnostic registers has been synthesized
-       (README) and checked for reset on its synthesized netlist. Its layout
-       was stopped from outside in the first iteration of detailed routing
-       at 90 % with 4,107 violations and 6.7 GB, so its routed figures are
-       those of the earlier RTL. ``dk_diag`` and ``dk_ckpt`` with the
-       diagnostic reads are laid out (``make pnr-diag``, ``make pnr-ckpt``).
+     - ``make pnr`` and ``make pnr-<unit>`` lay out one unit at a time, in
+       either build (``UNIT_AP=1`` for the ap build). The whole block is not
+       laid out, and the cancellers, the precoder pair and the DFE are laid
+       out at reduced tap counts (README, Layout), so their fan-out paths and
+       the deeper trees of the full size are not timed after routing.
+       ``dk_ffe`` is laid out in five parts at 8 taps, its smallest size
+       (README, Layout). None of the five parts has been laid out yet, so the
+       gate-level test of ``dk_ffe`` ran on their synthesized netlists.
+       Section 6 lists the units not laid out under the present SDC.
    * - Formal proofs, parts
      - ``make formal`` proves the SECDED code, the bus arbitration, the
        export stream, the canceller tap update, the saturation logic and the
@@ -673,3 +660,100 @@ run of ``make test`` length (data seed 1) its pairs 2 and 3 end 0.17 and
 100 m 10G case of ``make test`` exports at TRAIN vector 47,980 instead of
 37,180, because its MSE dwell restarts. At 5G and 2.5G the export comes
 3,730 vectors before the end of the 45,000-vector TRAIN of the test plans.
+
+6 Layouts not repeated under the present SDC
+============================================
+
+The layout SDC holds a clock uncertainty, a driving cell on every input and
+a load on every output (README, Layout). The units in the table below have
+not been laid out under it in the builds named, because the machine time
+went to the units laid out first. The detailed routing of ``dk_timing``
+alone took about 11 GB for most of an hour in the full build and 9 GB in
+the ap build. The layouts of ``dk_regs`` and
+``dk_diag`` in both builds were started and were still in detailed routing
+when this list was written.
+
+The figures are the best each unit reached, from ``make pnr-<unit>`` in
+the full build under the earlier SDC, which had none of the three
+constraints, with slack in ps and area in um2. No unit was laid out in the
+ap build before. The earlier ``dk_regs`` layout predates its diagnostic
+registers and the ``IRQ_STATUS`` strobes, and the earlier ``dk_super``
+layout predates the end of the export on a flush cycle. ``dk_ffe_lms`` has
+neither a build nor a lane parameter, so one layout will serve both builds.
+
+.. list-table:: Units not laid out under the present SDC
+   :header-rows: 1
+   :widths: 24 14 10 10 10 8 10 8
+
+   * - Unit
+     - Builds not laid out
+     - Cells
+     - Area
+     - WNS WC
+     - WHS WC
+     - WNS BC
+     - WHS BC
+   * - ``dk_regs``
+     - full and ap
+     - 13,288
+     - 1,737.8
+     - +1,018.6
+     - +51.0
+     - +1,508.0
+     - +20.3
+   * - ``dk_diag``
+     - full and ap
+     - 12,815
+     - 1,604.7
+     - +513.4
+     - +40.3
+     - +1,602.6
+     - +20.6
+   * - ``dk_super``
+     - full and ap
+     - 21,048
+     - 2,030.8
+     - +121.0
+     - +67.5
+     - +1,172.5
+     - +30.8
+   * - ``dk_dfe``
+     - full and ap
+     - 31,117
+     - 3,848.7
+     - +346.9
+     - +72.5
+     - +1,272.1
+     - +31.9
+   * - ``dk_echo``
+     - full and ap
+     - 36,715
+     - 4,676.1
+     - +221.7
+     - +49.2
+     - +1,191.0
+     - +13.9
+   * - ``dk_next``
+     - full and ap
+     - 31,125
+     - 3,851.0
+     - +239.3
+     - +65.8
+     - +1,187.1
+     - +27.4
+   * - ``dk_thp_pair``
+     - full and ap
+     - 35,146
+     - 4,084.8
+     - +95.3
+     - +60.3
+     - +1,237.2
+     - +25.0
+   * - ``dk_ffe_filt``, ``dk_ffe_grad``, ``dk_ffe_lms``, ``dk_ffe_coef``, ``dk_ffe_adjoint``
+     - full and ap
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none

@@ -414,46 +414,71 @@ table below lists the results with the make target that measured each.
 
 Each unit is placed and routed on its own by the stock OpenROAD flow for
 ASAP7 at 2,500 ps, from one config (`syn/pnr/config.mk`, the unit chosen by
-`UNIT`) and one SDC (`syn/pnr/constraint.sdc`). The SDC sets separate
-minimum and maximum input and output delays on every port, each with its
-reason, and contains no timing exception. Setup and hold are analysed and
-repaired at the slow (WC) and fast (BC) corners together. A step after the
-flow's final report writes the worst setup and hold slack of each corner, the
-cells and area without physical-only cells and the count of signal nets
-without a routed wire. `syn/pnr_report.py` reads that report and the
-router's DRC report, prints one line per unit and fails on a missing report,
-an unparsed line, a negative slack, a DRC violation or an unrouted net.
+`UNIT`) and one SDC (`syn/pnr/constraint.sdc`). `UNIT_AP=1` selects the ap
+build (`make pnr-<unit> UNIT_AP=1`, `make pnr UNIT_AP=1`). Its runs have a
+folder of their own (`ap/<unit>` in the layout folder) and the design name
+`dk_<unit>_ap`, so they never share a folder with the full build.
+
+The SDC contains the following constraints, and no timing exception:
+
+- A clock uncertainty of 60 ps for setup and 20 ps for hold. The clock
+  comes from the PLL with at most 40 ps of period jitter (Interface
+  Specification, section 1), and 20 ps is kept as margin for on-chip
+  variation. Launch and capture of a hold check share one edge, so the
+  jitter drops out of hold.
+- A `BUFx2_ASAP7_75t_R` driving every input but the clock, standing for the
+  end of the wire from the driving register.
+- A load of 10 fF on every output, about 55 um of signal wire and the D pin
+  of the register at its end.
+- Separate minimum and maximum input and output delays on every port, each
+  with its reason in the SDC.
+
+Setup and hold are analysed and repaired at the slow (WC) and fast (BC)
+corners together. A step after the flow's final report (`syn/pnr/final.tcl`)
+writes the worst setup and hold slack of each corner, the cells and area
+without physical-only cells, the count of signal nets without a routed wire
+and, read back from the timer with `write_sdc`, the setup and hold clock
+uncertainty in force and the counts of inputs without a driving cell and
+outputs without a load. `syn/pnr_report.py` reads that report and the
+router's DRC report, prints one line per unit with its build and fails on a
+missing report, an unparsed or missing line, a negative slack, a DRC
+violation, an unrouted net, a zero clock uncertainty or a port without its
+driving cell or load.
 
 `make gl-reset-<unit>` loads the routed netlist of a unit (or its
 synthesized netlist from `make syn-<unit>`, at the layout size if there is
-one) into Icarus with the ASAP7 cell models and no delays. Every flop starts
-at X. The testbench drives known random inputs, holds reset for 8 cycles,
-releases it and checks that the control outputs listed in
-`dv/gl/control.txt` (valid, mode, flags, events, requests, state and status)
-are known in reset and over the 64 cycles after it. The precoder pair has no
+one) of the build that `UNIT_AP` selects into Icarus with the ASAP7 cell
+models and no delays. Every flop starts at X. The testbench drives known
+random inputs, holds reset for 8 cycles, releases it and checks that the
+control outputs listed in `dv/gl/control.txt` (valid, mode, flags, events,
+requests, state and status) are known in reset and over the 64 cycles
+after it. The precoder pair has no
 control output, so its two code outputs are checked instead.
 
 Per-pair units are laid out as one pair. The cancellers and the precoder
 pair do not fit the machines at full size (252,000 to 808,000 cells), so
 they are laid out with fewer taps, set by parameters whose defaults give the
 full size. The table below gives the layout size of every unit and the
-parameters that `syn/pnr/config.mk` sets.
+parameters that `syn/pnr/config.mk` sets in each build. The ap build has
+one lane where the full build has two. `dk_ffe_lms` has neither a build
+nor a lane parameter and is the same logic in both builds. Every ap size
+elaborates with Yosys and `read_slang` from the layout sources.
 
-| Unit | Layout size | Parameters |
-|------|-------------|------------|
-| `dk_rxcond`, `dk_slicer` | Full build, one pair | `ApBuild 0` |
-| `dk_timing`, `dk_regs`, `dk_super`, `dk_diag` | Full build, whole unit | `ApBuild 0` |
-| `dk_ckpt` | Full build, with its two `fakeram7_2048x39` macros | `ApBuild 0` |
-| `dk_echo` | Full build, one pair, 8 taps | `ApBuild 0 EchoTaps 8` |
-| `dk_next` | Full build, one pair, one 8-tap canceller of the three, on an 89-code history | `ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1` |
-| `dk_thp_pair` | One pair's precoder recursion and output stages, two lanes, 4 taps | `Lanes 2 Taps 4` |
-| `dk_dfe` | Full build, one pair, 22 taps | `ApBuild 0 Taps 22` |
-| `dk_ffe` | Full build, one pair, 8 taps, synthesized only | `ApBuild 0 Taps 8` |
-| `dk_ffe_filt` | Filter datapath of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
-| `dk_ffe_grad` | Regressor delay, error products and lane sum of the update of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
-| `dk_ffe_lms` | Update tags and the four preconditioner passes of one pair, 8 taps | `Taps 8` |
-| `dk_ffe_coef` | Taps, presets, bus port, error window, step with its rounding and saturating tap write, saturation event and main-tap measure of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
-| `dk_ffe_adjoint` | Adjoint error path of one pair, two lanes, 8 taps | `Lanes 2 Taps 8` |
+| Unit | Layout size | Parameters, full build | Parameters, ap build |
+|------|-------------|------------------------|----------------------|
+| `dk_rxcond`, `dk_slicer` | One pair | `ApBuild 0` | `ApBuild 1` |
+| `dk_timing`, `dk_regs`, `dk_super`, `dk_diag` | Whole unit | `ApBuild 0` | `ApBuild 1` |
+| `dk_ckpt` | With its two `fakeram7_2048x39` macros | `ApBuild 0` | `ApBuild 1` |
+| `dk_echo` | One pair, 8 taps | `ApBuild 0 EchoTaps 8` | `ApBuild 1 EchoTaps 8` |
+| `dk_next` | One pair, one 8-tap canceller of the three, on a history as long as its window | `ApBuild 0 NextTaps 8 EchoTaps 8 Cancellers 1` | `ApBuild 1 NextTaps 8 EchoTaps 8 Cancellers 1` |
+| `dk_thp_pair` | One pair's precoder recursion and output stages, 4 taps | `Lanes 2 Taps 4` | `Lanes 1 Taps 4` |
+| `dk_dfe` | One pair, 22 taps | `ApBuild 0 Taps 22` | `ApBuild 1 Taps 22` |
+| `dk_ffe` | One pair, 8 taps, synthesized only | `ApBuild 0 Taps 8` | `ApBuild 1 Taps 8` |
+| `dk_ffe_filt` | Filter datapath of one pair, 8 taps | `Lanes 2 Taps 8` | `Lanes 1 Taps 8` |
+| `dk_ffe_grad` | Regressor delay, error products and lane sum of the update of one pair, 8 taps | `Lanes 2 Taps 8` | `Lanes 1 Taps 8` |
+| `dk_ffe_lms` | Update tags and the four preconditioner passes of one pair, 8 taps | `Taps 8` | `Taps 8` |
+| `dk_ffe_coef` | Taps, presets, bus port, error window, step with its rounding and saturating tap write, saturation event and main-tap measure of one pair, 8 taps | `Lanes 2 Taps 8` | `Lanes 1 Taps 8` |
+| `dk_ffe_adjoint` | Adjoint error path of one pair, 8 taps | `Lanes 2 Taps 8` | `Lanes 1 Taps 8` |
 
 A reduced size has the register stages and control logic of the full size.
 Each replica tree keeps its three register stages, with 4 levels of 3:2
@@ -537,7 +562,9 @@ Elaboration stops with an error on a value that breaks it.
 
 The table below lists synthesis and slow-corner timing of the reduced units
 at their layout size, from the layout config and its SDC, whose maximum port
-delays equal the 500 ps budgets of the synthesis tables above.
+delays equal the 500 ps budgets of the synthesis tables above. These runs
+were made before the SDC gained its clock uncertainty, driving cells and
+loads.
 
 | Unit, layout size | Cells | Worst setup slack | Worst path | Make target |
 |-------------------|-------|-------------------|------------|-------------|
@@ -555,88 +582,67 @@ delays equal the 500 ps budgets of the synthesis tables above.
 From the same flow, `dk_dfe` gave 28,417 cells at 20 taps, 33,635 at 24 and 37,922 at 28, and `dk_next` with three 8-tap cancellers gave 87,742 cells
 at +536 ps and `dk_thp_pair` with 8 taps 56,194 cells at +292 ps.
 
-The table below lists the units laid out from the RTL of this release
-(full build, slack in ps, area in um2 of standard cells and macros).
-`make gl-reset-<unit>` passed on the routed netlist of each.
+The table below lists the units laid out under the present SDC from the
+RTL of this release, with slack in ps and area in um2 of standard cells and
+macros, as printed by `syn/pnr_report.py`. Every run had the 60 ps setup
+and 20 ps hold uncertainty in force, with no input left without its driving
+cell and no output without its load. `make gl-reset-<unit>` passed on the
+routed netlist of each, with `UNIT_AP=1` for the ap build. The testbench
+drives the `run_i` input of `dk_ckpt` and `dk_timing` with the reset, as the
+register copy in the reset synchronizer does.
 
-| Unit | Size | Cells | Area | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Make target |
-|------|------|-------|------|--------|--------|--------|--------|-----|----------|-------------|
-| `dk_rxcond` | one pair | 7,411 | 930.0 | +164.5 | +14.2 | +1,167.9 | +7.4 | 0 | 0 | `make pnr-rxcond` |
-| `dk_slicer` | one pair | 5,060 | 634.8 | +910.8 | +8.3 | +1,769.8 | +4.6 | 0 | 0 | `make pnr-slicer` |
-| `dk_timing` | whole | 42,814 | 5,041.7 | +65.1 | +64.8 | +1,174.0 | +29.1 | 0 | 0 | `make pnr-timing` |
-| `dk_regs` | whole | 13,288 | 1,737.8 | +1,018.6 | +51.0 | +1,508.0 | +20.3 | 0 | 0 | `make pnr-regs` |
-| `dk_echo` | one pair, 8 taps | 36,715 | 4,676.1 | +221.7 | +49.2 | +1,191.0 | +13.9 | 0 | 0 | `make pnr-echo` |
-| `dk_next` | one pair, one 8-tap canceller | 31,125 | 3,851.0 | +239.3 | +65.8 | +1,187.1 | +27.4 | 0 | 0 | `make pnr-next` |
-| `dk_ckpt` | two banks | 3,415 | 7,192.4 | +1,249.3 | +60.1 | +1,677.9 | +7.8 | 0 | 0 | `make pnr-ckpt` |
-| `dk_super` | whole | 21,048 | 2,030.8 | +121.0 | +67.5 | +1,172.5 | +30.8 | 0 | 0 | `make pnr-super` |
-| `dk_dfe` | one pair, 22 taps | 31,117 | 3,848.7 | +346.9 | +72.5 | +1,272.1 | +31.9 | 0 | 0 | `make pnr-dfe` |
-| `dk_thp_pair` | one pair, 4 taps | 35,146 | 4,084.8 | +95.3 | +60.3 | +1,237.2 | +25.0 | 0 | 0 | `make pnr-thp_pair` |
-| `dk_diag` | whole | 12,815 | 1,604.7 | +513.4 | +40.3 | +1,602.6 | +20.6 | 0 | 0 | `make pnr-diag` |
+| Unit | Build | Size | Cells | Area | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Make target |
+|------|-------|------|-------|------|--------|--------|--------|--------|-----|----------|-------------|
+| `dk_ckpt` | full | two banks | 3,617 | 7,207.1 | +1,123.7 | +64.1 | +1,576.6 | +14.2 | 0 | 0 | `make pnr-ckpt` |
+| `dk_ckpt` | ap | two banks | 3,642 | 7,210.0 | +1,094.3 | +64.5 | +1,576.8 | +8.4 | 0 | 0 | `make pnr-ckpt UNIT_AP=1` |
+| `dk_slicer` | full | one pair | 5,184 | 645.2 | +849.9 | +37.4 | +1,695.3 | +8.2 | 0 | 0 | `make pnr-slicer` |
+| `dk_slicer` | ap | one pair | 2,650 | 335.7 | +1,144.5 | +15.5 | +1,727.9 | +3.7 | 0 | 0 | `make pnr-slicer UNIT_AP=1` |
+| `dk_rxcond` | full | one pair | 7,557 | 940.5 | +140.7 | +23.1 | +1,128.4 | +5.7 | 0 | 0 | `make pnr-rxcond` |
+| `dk_rxcond` | ap | one pair | 5,256 | 640.2 | +373.2 | +25.3 | +1,246.1 | +3.4 | 0 | 0 | `make pnr-rxcond UNIT_AP=1` |
+| `dk_timing` | full | whole | 43,559 | 5,097.5 | +52.7 | +47.5 | +1,091.6 | +9.7 | 0 | 0 | `make pnr-timing` |
+| `dk_timing` | ap | whole | 33,046 | 3,824.4 | +43.4 | +47.4 | +1,136.2 | +7.1 | 0 | 0 | `make pnr-timing UNIT_AP=1` |
 
-The worst setup path of `dk_rxcond` runs from `cfg_i` to the DC loop
-accumulator.
+The worst setup path of `dk_timing` at WC starts at a registered shift of
+the loop (`kp_shift_q` in the full build, `ko_shift_q` in the ap build) and
+ends at a phase register in the full build and at a timing loss event
+register in the ap build. That of `dk_rxcond` runs from `cfg_i` to the DC
+loop accumulator in both builds.
+
+Units that have not been laid out under the present SDC, in one build or
+in both, are listed in `doc/known_issues.rst` with their figures under the
+earlier SDC, which had no clock uncertainty, driving cell or load.
 
 `dk_ckpt` is laid out on a 96 by 190 um die, with its two banks facing each
 other across a channel that holds the cells and the pins. `clk_i` and both
-bank clock pins sit at the foot of the channel, and one clock tree with no
-delay buffers in front of the bank clock pins gives 95 to 125 ps of latency
-at WC. Every input has a 20 ps minimum delay against the ideal clock, so the
-hold repair must make up each register's clock latency. On the square core
-of the earlier run the latency came to 342 ps, and the repair stopped at the
-flow's buffer limit with -91.2 ps left. The unit's pins lie along 42 um of
-one edge, which the floorplan of the whole block must allow. The present
-layout includes the diagnostic request buffer and the fourth requester.
+bank clock pins sit at the foot of the channel, and one clock tree serves
+the registers and the banks with no delay buffers in front of the bank
+clock pins. Every input has a 20 ps minimum delay against the ideal clock,
+so the hold repair must make up each register's clock latency. On a square
+core the latency came to 342 ps, and the repair stopped at the flow's
+buffer limit with -91.2 ps left. The unit's pins lie along 42 um of one
+edge, which the floorplan of the whole block must allow. The ap build has
+the same ports and banks, so it takes the same floorplan.
 
 `dk_diag` takes most of its 1,377 registers straight from its ports (the
 register sets, `GA`, the mode and the bus answers), and 633 of them must be
-held for the whole clock latency of about 160 ps at WC. This needs 2,523
-hold buffers, just over the 20 % of the cell count that the flow's repair
-after the clock tree may insert. The flow stopped there with -10.4 ps left,
-so for this unit the repair runs in a hook after the clock tree with a limit
-of 40 % (`syn/pnr/cts_repair.tcl`). The layout took 65 minutes on one core
-of a loaded machine with a peak of 3.5 GB.
+held for the whole clock latency of about 160 ps at WC. This needs about
+2,520 hold buffers, just over the 20 % of the cell count that the flow's
+repair after the clock tree may insert. The flow stopped there with
+-10.4 ps left, so for this unit the repair runs in a hook after the clock
+tree with a limit of 40 % (`syn/pnr/cts_repair.tcl`), in both builds.
 
-The `dk_super` layout was made from the RTL before a flush cycle ended the
-export (one condition in `dk_export` and one term of the export freeze in
-`dk_sched`). The first two runs of its detailed routing were stopped by the
-machine's out-of-memory killer, and its first run stopped at pin placement,
-because its 4,105 ports need the perimeter of a core at 10 % utilization.
-The routed `dk_regs` predates the split of the `ID` value into its fields,
-which gives the same constant.
+`dk_super` reads the DFE taps of every pair, so its 4,105 ports need a die
+perimeter of about 394 um, four times that of a square core at the usual
+utilization for its cells. It is laid out at 10 % utilization.
 
-The layout of `dk_thp_pair` (4 taps) took five runs. It was placed, its
-clock tree built and globally routed, and both of its earlier detailed
-routing runs were stopped from outside, the last at 3,487 violations after
-its first repair pass, with no flow error. A third run on the RTL of release
-1.0 (`make pnr-thp_pair`), on a fully loaded machine, was stopped in the
-first iteration of detailed routing at 80 % with 5,717 violations, because
-it could not finish before the landing. A fourth run on the same RTL was
-stopped by the out-of-memory killer 16 minutes into detailed routing, at
-30 % of the first iteration with 2,030 violations and 6.8 GB. A fifth run
-resumed from the global route with 4 threads on a shared machine. Its
-violations went from 10,170 after the first iteration to 1,467, 1,246, 31
-and 2 after the fifth, and the stubborn-tile iteration after it ended
-with 0 violations, with a peak of 9.9 GB after about 2 h 20 min of
-detailed routing. Its figures from `syn/pnr_report.py` are in the table
-above. `make gl-reset-thp_pair` passed on the
-routed netlist, and `make gl-unit-thp_pair` passed on it with 7,628
-vectors and 30,512 code checks without a mismatch. Most of the violations were on M2 (end-of-line keep-out,
-shorts and spacing), where the placement at 50 % utilization leaves little
-room for pin access. Its synthesis figures are in the table above.
+`make gl-reset-<unit>` passed on the synthesized netlists of `dk_ffe_filt`
+and `dk_ffe_adjoint`, of `dk_regs` with the diagnostics and of `dk_super`
+from the RTL before the reset copy `run_i`. It has not been run on
+`dk_ffe_grad`, `dk_ffe_lms` and the present `dk_ffe_coef`.
 
-`dk_ckpt` and `dk_diag` are laid out from the RTL with the cable
-diagnostics, and `make gl-reset-ckpt` and `make gl-reset-diag` passed on
-their routed netlists. `dk_regs` with its diagnostic registers was placed,
-its clock tree built and globally routed, and its detailed routing was
-stopped from outside after 50 minutes, at 90 % of the first iteration with
-4,107 violations and 6.7 GB, to free the machine for another run.
-`dk_super` has not been laid out again from the RTL in which a flush cycle
-ends the export, and the five parts of `dk_ffe` have not been laid out,
-because the machine held one detailed routing of about 10 GB beside the
-other work. `make gl-reset-<unit>` passed on the synthesized netlists of
-`dk_ffe_filt` and `dk_ffe_adjoint`, of `dk_regs` with the diagnostics and
-of `dk_super`. It has not been run on `dk_ffe_grad`, `dk_ffe_lms` and the
-present `dk_ffe_coef`.
+The runs of `make gl-top` and `make gl-unit-<unit>` below took the routed
+netlists of the earlier SDC and have not been repeated on the present
+layouts.
 
 `make gl-top` runs top-level tests with unit netlists in place of their RTL
 (`dv/gl/top.sh`). It takes the routed netlist of each of `dk_regs`,
