@@ -104,10 +104,11 @@ Built in this release:
   reflection, open, short, high or low impedance, aborted), the `CUT` and
   `TAIL` flags and the distance in centimetres. Flush, rate change, mode
   change and rollback abort a scan, and `DIAG_DONE` is raised in every case.
-  `dk_diag` is placed and routed with positive slack at both corners
-  (`make pnr-diag`, see Layout).
+  `dk_diag` is placed and routed with positive slack at both corners under
+  the earlier SDC, which had no clock uncertainty, drive or load (Known
+  Issues).
 
-Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of the five parts of `dk_ffe`, and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of the five parts of `dk_ffe`, layouts under the present SDC of every unit but `dk_ckpt`, `dk_slicer`, `dk_rxcond` and `dk_timing` (both builds), and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -150,9 +151,9 @@ failing that, both packages into a virtual environment under `build/venv`.
 | `make mutants` | Runs the mutant table (deliberate test bugs, 45 rows), each mutant on a copy of `rtl/` |
 | `make synth` | Synthesis and slow-corner timing of every unit at full size, both builds |
 | `make syn-<unit>` | Synthesis and slow-corner timing of one unit, ASAP7, 2.5 ns |
-| `make pnr` | Layout of every unit that fits these machines, one after the other, and the layout summary |
-| `make pnr-<unit>` | Layout of one unit and its summary line |
-| `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out |
+| `make pnr` | Layout of every unit that fits these machines, one after the other, and the layout summary, full build or with `UNIT_AP=1` the ap build |
+| `make pnr-<unit>` | Layout of one unit and its summary line, `UNIT_AP=1` for the ap build |
+| `make gl-reset-<unit>` | Gate-level reset check of the unit's routed netlist, or its synthesized netlist if it has not been laid out, `UNIT_AP=1` for the ap build |
 | `make gl-unit-<unit>` | Gate-level test of `dk_echo`, `dk_next`, `dk_ffe`, `dk_dfe` or `dk_thp_pair` at its layout size in its own bench |
 | `make gl-top` | Top-level tests with the netlists of `dk_regs`, `dk_super`, `dk_ckpt`, `dk_diag`, `dk_timing`, `dk_rxcond` and `dk_slicer` in place of their RTL |
 
