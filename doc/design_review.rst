@@ -107,7 +107,7 @@ The table below lists the findings of the first review.
      - moderate
      - Layout of the ap build at reduced taps is still about 570,000 cells.
      - Layout unit by unit, one pair each.
-     - ``make pnr-<unit>`` and ``make pnr-<unit> UNIT_AP=1`` for ``dk_ckpt``, ``dk_slicer``, ``dk_rxcond`` and ``dk_timing`` (README, Layout); the other units of the ap build not laid out (Known Issues)
+     - ``make pnr-<unit>`` and ``make pnr-<unit> UNIT_AP=1`` for ``dk_ckpt``, ``dk_slicer``, ``dk_rxcond`` and ``dk_timing``, and ``make pnr-regs`` (README, Layout); the other units of the ap build not laid out (Known Issues)
 
 3 Findings of the second review
 ===============================

@@ -696,7 +696,7 @@ a load on every output (README, Layout). The units in the table below have
 not been laid out under it in the builds named, because the machine time
 went to the units laid out first. The detailed routing of ``dk_timing``
 alone took about 11 GB for most of an hour in the full build and 9 GB in
-the ap build. The layouts of ``dk_regs`` and
+the ap build. The layouts of ``dk_regs`` in the ap build and of
 ``dk_diag`` in both builds were started and were still in detailed routing
 when this list was written.
 
@@ -721,7 +721,7 @@ neither a build nor a lane parameter, so one layout will serve both builds.
      - WNS BC
      - WHS BC
    * - ``dk_regs``
-     - full and ap
+     - ap
      - 13,288
      - 1,737.8
      - +1,018.6

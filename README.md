@@ -108,7 +108,7 @@ Built in this release:
   the earlier SDC, which had no clock uncertainty, drive or load (Known
   Issues).
 
-Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of the five parts of `dk_ffe`, layouts under the present SDC of every unit but `dk_ckpt`, `dk_slicer`, `dk_rxcond` and `dk_timing` (both builds), and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
+Not built: the layout of `dk_ffe` whole, whose smallest size is beyond these machines, finished layouts of the five parts of `dk_ffe`, layouts under the present SDC of every unit but `dk_ckpt`, `dk_slicer`, `dk_rxcond`, `dk_timing` (both builds) and `dk_regs` (full build), and training as a timing slave with more than a small residual frequency error (see `doc/known_issues.rst`).
 
 ## Documents
 
@@ -575,6 +575,7 @@ register copy in the reset synchronizer does.
 | `dk_rxcond` | ap | one pair | 5,256 | 640.2 | +373.2 | +25.3 | +1,246.1 | +3.4 | 0 | 0 | `make pnr-rxcond UNIT_AP=1` |
 | `dk_timing` | full | whole | 43,559 | 5,097.5 | +52.7 | +47.5 | +1,091.6 | +9.7 | 0 | 0 | `make pnr-timing` |
 | `dk_timing` | ap | whole | 33,046 | 3,824.4 | +43.4 | +47.4 | +1,136.2 | +7.1 | 0 | 0 | `make pnr-timing UNIT_AP=1` |
+| `dk_regs` | full | whole | 23,842 | 3,096.3 | +463.6 | +47.8 | +1,258.0 | +11.2 | 0 | 0 | `make pnr-regs` |
 
 The worst setup path of `dk_timing` at WC starts at a registered shift of
 the loop (`kp_shift_q` in the full build, `ko_shift_q` in the ap build) and
