@@ -425,6 +425,25 @@ void Bench::write(uint16_t addr, uint32_t data) {
   if (r.error) fail("write of register " + std::to_string(addr) + " returned PSLVERR");
 }
 
+// fr_ack_i high in the setup cycle, so its event lands in the access cycle,
+// which must complete the write
+void Bench::write_with_ack(uint16_t addr, uint32_t data, uint8_t strb) {
+  in.psel = true;
+  in.penable = false;
+  in.pwrite = true;
+  in.paddr = addr;
+  in.pwdata = data;
+  in.pstrb = strb;
+  in.fr_ack = true;
+  step();
+  in.fr_ack = false;
+  in.penable = true;
+  step();
+  check(out.pready && !out.pslverr, "write of register " + std::to_string(addr) + " did not complete in its first access cycle");
+  in.psel = false;
+  in.penable = false;
+}
+
 void Bench::expect_read(uint16_t addr, uint32_t value, const std::string& what) {
   const uint32_t seen = read(addr);
   if (seen != value) {

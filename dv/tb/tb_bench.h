@@ -96,6 +96,7 @@ class Bench {
   ApbResult apb(bool write, uint16_t addr, uint32_t data, uint8_t strb = 0xF);
   uint32_t read(uint16_t addr);
   void write(uint16_t addr, uint32_t data);
+  void write_with_ack(uint16_t addr, uint32_t data, uint8_t strb);
   void expect_read(uint16_t addr, uint32_t value, const std::string& what);
   int apb_idle_max = 0;
 

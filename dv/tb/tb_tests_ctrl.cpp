@@ -988,20 +988,7 @@ TB_TEST(irq_clear_strobe) {
   expected |= both;
   enabled = reg::kIrqAckIgnored;
   b.write(reg::kIrqEnable, enabled);
-  b.in.psel = true;
-  b.in.penable = false;
-  b.in.pwrite = true;
-  b.in.paddr = reg::kIrqStatus;
-  b.in.pwdata = reg::kIrqAll;
-  b.in.pstrb = 0x4;
-  b.in.fr_ack = true;
-  b.step();
-  b.in.fr_ack = false;
-  b.in.penable = true;
-  b.step();
-  b.check(b.out.pready && !b.out.pslverr, "IRQ_STATUS write did not complete in its first access cycle");
-  b.in.psel = false;
-  b.in.penable = false;
+  b.write_with_ack(reg::kIrqStatus, reg::kIrqAll, 0x4);
   for (int i = 1; i <= 3; ++i) {
     b.step();
     b.check(b.out.irq, "irq_o low " + std::to_string(i) + " cycles after a clear of byte 2 in the cycle of an ignored acknowledge");

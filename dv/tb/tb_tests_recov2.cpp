@@ -1202,20 +1202,7 @@ static void regs_run(Bench& b) {
 
   // An acknowledge in cycle a - 1 is reported in cycle a, the access cycle
   // of the clearing write, and wins.
-  b.in.psel = true;
-  b.in.penable = false;
-  b.in.pwrite = true;
-  b.in.paddr = reg::kIrqStatus;
-  b.in.pwdata = reg::kIrqAckIgnored;
-  b.in.pstrb = 0xF;
-  b.in.fr_ack = true;
-  b.step();
-  b.in.fr_ack = false;
-  b.in.penable = true;
-  b.step();
-  b.check(b.out.pready && !b.out.pslverr, "IRQ_STATUS write did not complete in its first access cycle");
-  b.in.psel = false;
-  b.in.penable = false;
+  b.write_with_ack(reg::kIrqStatus, reg::kIrqAckIgnored, 0xF);
   b.run(2);
   b.expect_read(reg::kIrqStatus, reg::kIrqAckIgnored, "event in the cycle of the clearing write");
   b.write(reg::kIrqStatus, reg::kIrqAll);
