@@ -790,9 +790,11 @@ an erroneous access, which has no other effect:
   address.
 
 ``pstrb_i`` selects the bytes written. Bytes with a clear strobe keep their
-value. A write to ``COMMIT``, ``COEF_CMD`` or a counter acts only if
-``pstrb_i[0]`` is set. A write with ``pstrb_i = 0`` to a read-only register is
-still an error. ``pprot_i`` is ignored.
+value, except that the limit of ``MSE_CEIL`` (section 15) applies to the
+merged value and can change either byte of that field. A write to
+``COMMIT``, ``COEF_CMD`` or a counter acts only if ``pstrb_i[0]`` is set. A
+write with ``pstrb_i = 0`` to a read-only register is still an error.
+``pprot_i`` is ignored.
 
 9.2 Register map
 ----------------

@@ -487,15 +487,6 @@ weaknesses found by probes and by reasoning.
        18 GB, so layout can only be done unit by unit, one pair each, with
        the cancellers at reduced tap counts, and the whole block does not fit
        these machines.
-   * - Byte strobes of ``REC_CEIL``
-     - The limit of ``MSE_CEIL`` to 4,588 (Interface Specification, section
-       9.2) is applied after the bytes are merged, so a write with a partial
-       strobe can change a byte whose strobe is clear. ``REC_CEIL`` at 0
-       written with 0x1F00 and ``pstrb_i`` 0x2 holds 0x11EC, byte 0 going
-       from 0x00 to 0xEC, against the rule of section 9.1 that a byte with a
-       clear strobe keeps its value. The design, the model and
-       ``recov_regs`` agree on the limit after the merge, and the
-       specification does not say which rule comes first.
    * - Second port model of the precoder unit
      - The ``dk_thp`` unit testbench wraps the shared precoder model in its own
        cycle model of the unit's ports (shadow set, load stream, events), which
