@@ -422,18 +422,18 @@ weaknesses found by probes and by reasoning.
        if layout buffers the net, and only the routed figures show it.
    * - CI time
      - The last run of ``.ci/run`` on a clean clone of the present tree,
-       on 8 cores shared with layouts and syntheses, passed in 57 min 45 s
-       and 200.9 CPU minutes, over the 30-minute limit on 8 cores and the
-       limit of 150 CPU minutes (README, Running). The 30-minute limit has
-       not been measured on an idle machine, and no two-core run of this
-       tree has been made. An earlier tree took 88 to 90 minutes on two
-       cores at about 170 CPU minutes, so at the present CPU time a two-core
-       run may exceed its limit of 100 minutes. The largest parts are the
-       suite on the coverage harnesses (72.5 CPU minutes for 240 tests), the
-       harness builds and unit benches with coverage (about 35), and the
-       mutant table (77.1), in which every top-level row verilates the whole
-       design and the rows whose mutation changes the signals of the model
-       compile the whole model again. No test length was trimmed.
+       with an empty compiler cache, on 8 cores of a 2.0 GHz Xeon that ran
+       nothing else, passed in 66 min 44 s and 358.2 CPU minutes, over the
+       30-minute limit on 8 cores and the limit of 150 CPU minutes (README,
+       Running). No two-core run of this tree has been made. At 358 CPU
+       minutes two cores need at least 179 minutes, so a two-core run
+       exceeds its limit of 100 minutes and the 120 minutes after which a
+       run does not land. The largest parts are the suite on the coverage
+       harnesses (117.1 CPU minutes for 240 tests), the harness builds and
+       unit benches with coverage (75.3), and the mutant table (131.1), in
+       which every top-level row verilates the whole design and the rows
+       whose mutation changes the signals of the model compile the whole
+       model again. No test length was trimmed.
    * - Timing not measured
      - Setup and hold after routing at the slow and fast corners are
        measured only for the units laid out (README, Layout). The synthesis

@@ -159,21 +159,20 @@ failing that, both packages into a virtual environment under `build/venv`.
 
 The limits of `.ci/run` are 30 minutes of wall time on 8 cores, 150 CPU
 minutes, and 100 minutes of wall time on 2 cores. The last run of the
-present tree, on a clean clone with an empty HOME on 8 cores that also ran
-layouts and syntheses at a load average of 3 to 17, passed in 57 min 45 s
-and 200.9 CPU minutes, over the 30-minute and the CPU limits (Known
-Issues). Its stages are given in the table below. No two-core run of this
-tree has been made, and an earlier tree with about 170 CPU minutes took 88
-to 90 minutes on two cores.
+present tree, on a clean clone with an empty HOME and an empty compiler cache,
+on 8 cores of a 2.0 GHz Xeon that ran nothing else, passed in 66 min 44 s and
+358.2 CPU minutes, over the 30-minute and the CPU limits (Known Issues). Its
+stages are given in the table below. No two-core run of this tree has been
+made; at this CPU time it cannot finish within the two-core limit.
 
 | Stage | Make target | Figure |
 |-------|-------------|--------|
-| Lint and elaboration, both builds | `make lint elab` | 10.2 CPU min, passed |
-| Proofs and their testbenches | `make formal` | 5.6 CPU min, 6 of 6 passed |
-| Harness builds, unit benches and suite on coverage builds | `make coverage` | 107.9 CPU min |
-| Top-level tests on the coverage harnesses, 240 tests | `make coverage` | 72.5 CPU min, 238 passed, 2 known failures |
+| Lint and elaboration, both builds | `make lint elab` | 21.1 CPU min, passed |
+| Proofs and their testbenches | `make formal` | 13.1 CPU min, 6 of 6 passed |
+| Harness builds, unit benches and suite on coverage builds | `make coverage` | 192.4 CPU min |
+| Top-level tests on the coverage harnesses, 240 tests | `make coverage` | 117.1 CPU min of the above, 238 passed, 2 known failures |
 | Coverage of the RTL | `make coverage` | 98.6 % of lines, 98.6 % of branches, 62 of 62 cover points hit |
-| Mutant table, 45 rows | `make mutants` | 77.1 CPU min, 42 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 83.8 % |
+| Mutant table, 45 rows | `make mutants` | 131.1 CPU min, 42 killed, 2 equivalent, 1 waived (`ffe-003`), compiler cache hit rate 83.8 % |
 
 ## Measured results
 
